@@ -1,0 +1,318 @@
+Pollucite-LPM architecture
+==========================
+
+Pollucite-LPM finds the longest matching prefix of one key per cycle and
+returns its 20-bit next-hop index after a fixed number of cycles. The table is
+an overlapping hash trie as described in "Overlapping Hash Trie: A Longest
+Prefix First Search Scheme for IPv4/IPv6 Lookup" (Sun, Li and Ma), sections
+III and IV. Short prefixes are expanded into a direct-indexed segment, middle
+lengths sit in stride-4 tree-bitmap nodes and long prefixes sit in hash banks
+that hang off the trie levels. Every lookup walks the same pipeline and every
+level owns its RAM, so the latency never depends on the key or the table.
+Route updates use one reserved slot in every four cycles and are made visible
+by a final write, so lookups never stop for them.
+
+This document describes plm_v4 as built. The IPv6 stages of plm_ds are not
+built yet.
+
+Table structure
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Lengths
+     - Indexed by
+     - RAM
+   * - segment prefix RAM
+     - /0 to /16
+     - key bits 31 to 16
+     - 64K x 26 bits {valid, stored length, next hop}
+   * - segment root RAM
+     - none
+     - key bits 31 to 16
+     - 64K x 18 bits {valid, PL1 node pointer}
+   * - PL1 nodes
+     - /17 to /20, hash bits for /29 to /32
+     - root pointer
+     - 64K x 117 bits
+   * - PL2 child arrays
+     - /21 to /24, hash bits for /25 to /28
+     - PL1 child pointer and rank
+     - 176K x 117 bits
+   * - result buckets
+     - next hops of PL1 and PL2 prefixes, hash counts
+     - node result pointer and rank
+     - 448K x 40 bits
+   * - long banks, one per length
+     - /25 to /32
+     - H3 hash of the first L key bits
+     - two sub-tables of 1K buckets x 212 bits, 16-entry stash
+
+In this document key bit 31 is the first address bit. Inside the block the
+IPv4 address sits in bits 127 to 96 of a 128-bit key, so that plm_ds can share
+the datapath.
+
+Trie nodes
+~~~~~~~~~~
+
+A node at depth d covers key bits d to d+3 (PL1 has d = 16, PL2 has d = 20).
+Its word holds, from the top:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - pad
+     - 3
+     - zero
+   * - internal bitmap
+     - 30
+     - prefixes of lengths d+1 to d+4 that end in this node
+   * - external bitmap
+     - 16
+     - children at depth d+4, one bit per nibble
+   * - hash bitmap
+     - 30
+     - positions that carry a long bank
+   * - child pointer
+     - 18
+     - first node of the child array
+   * - result pointer
+     - 20
+     - first word of the result bucket
+
+A prefix of k bits below the node (k from 1 to 4) with value v owns bitmap
+position 2^k - 2 + v. For example the /18 prefix whose bits 17 and 16 are
+``10`` sits at position 4 of its PL1 node.
+
+The hash bitmap is the overlap of the reference paper. Position p of length a
+is set when at least one prefix of length CL = 49 - a starts with the a bits
+of p. So /32 prefixes hang off the /17 positions of PL1, /29 off the /20
+positions of PL1, /28 off the /21 positions of PL2 and /25 off the /24
+positions of PL2. A node whose only set bits are hash bits is a dummy node.
+
+The children of a node sit in one child array of 1 to 16 nodes, in nibble
+order, so child n is at child pointer plus the number of external bits below
+n. A node with an empty external bitmap has no child array and its child
+pointer is not read.
+
+Result buckets
+~~~~~~~~~~~~~~
+
+A result word holds two 20-bit entries, entry 0 in bits 19 to 0. The bucket of
+a node first holds the next hops of its internal prefixes in position order,
+then one reference count per set hash bit in position order. The count of a
+hash position is the number of long prefixes that hang off it. Entry e of the
+bucket sits in word result pointer + e/2, half e mod 2. A node with empty
+internal and hash bitmaps has no bucket.
+
+Long banks
+~~~~~~~~~~
+
+Bank b holds the prefixes of length 25 + b. Each bank has two sub-tables, and
+each sub-table has its own RAM of buckets of four entries. An entry is
+{valid, 32 key bits with the bits past L cleared, next hop}, 53 bits. The
+bucket index of a key in sub-table s is the H3 hash of its first L bits: every
+key bit i has a fixed 16-bit row, and the index is the low bits of the XOR of
+the rows of the set bits. The rows are a constant table in plm_pkg, built by
+an xorshift generator from a fixed seed.
+
+A probe reads both candidate buckets in the same cycle and compares all eight
+entries and the sixteen stash entries against the masked key. The stash is
+held in flops.
+
+Lookup pipeline
+---------------
+
+The front end accepts a request in three cycles of four. The fourth cycle is
+the update slot: a bubble that travels down the pipeline like a lookup. Each
+RAM serves lookups in the other cycles and gives the update engine one access
+in the cycle that the bubble occupies the RAM's issue stage. Stages are
+counted in advances after the acceptance cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - request accepted, sequence number given
+   * - 1
+     - key registered, segment read issued, bank hashes computed
+   * - 2
+     - segment data, hashes registered
+   * - 3 to 6
+     - PL1: read issued (3), data (4), bitmap masks and partial popcounts
+       (5), popcount added to the child pointer (6)
+   * - 6 to 9
+     - banks /29 to /32: read issued (6), data (7), compare (8), select (9)
+   * - 7 to 10
+     - PL2: read issued (7), data (8), masks (9), result address (10)
+   * - 10 to 13
+     - banks /25 to /28: read issued (10), data (11), compare (12), select (13)
+   * - 11 to 13
+     - result read issued (11), data (12), entry select (13)
+   * - 14
+     - longest of the segment, trie and bank candidates
+   * - 15
+     - pushed into the output buffer
+
+A RAM read is issued from a flop in its stage and its data is used one stage
+later. The RAM wrapper keeps the data in a hold register, because a frozen
+cycle can fall between the read and its use. The update slot of a RAM read in
+stage s falls in the advancing cycles with slot phase (s + 3) mod 4.
+
+The trie candidate is the deepest internal match over PL1 and PL2, so one
+result read is enough. The bank candidates are exact matches, so the longest
+hit always wins. A bank is only read when the hash bit of its length on the
+key's path is set.
+
+Freeze and the output buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline advances in a cycle exactly when response ready was high in the
+cycle before. Everything steps with this registered advance signal: the front
+end, every stage, the slot phase counter, the update engine and the allocator.
+Each advance pushes one entry into a two-entry output buffer, bubbles
+included, and each ready cycle pops one. The buffer is reset holding two
+bubbles. Its occupancy is then always two minus the advance signal, so it
+never overflows, and every response leaves after exactly 16 ready cycles.
+
+Update path
+-----------
+
+The update engine takes one command at a time from the command stream and
+returns one completion per command, in order. It reaches the shared RAMs only
+through their slot ports, one access per RAM per slot, and uses its own
+private RAMs freely. It is split into three units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - plm_update_engine
+     - command decode, trie path walk, copy-on-write of child arrays and
+       result buckets, hash counts, publish writes, cascading removal, command
+       fence, root RAM
+   * - plm_update_expand
+     - /0 to /16: expansion runs, covering-prefix restore, private copy
+   * - plm_update_bank
+     - /25 to /32: bank find, place with cuckoo moves and stash, remove,
+       modify
+
+Short prefixes
+~~~~~~~~~~~~~~
+
+A prefix of length L up to 16 covers 2^(16-L) segment entries. The expansion
+unit keeps a private RAM with the stored length of every segment entry and
+sixteen private RAMs of {valid, next hop}, one per length from /0 to /15.
+Reading the sixteen RAMs in parallel gives the covering prefix of any range in
+one cycle, so the unit never reads the segment.
+
+- Insert rewrites every entry of the range whose stored length is below L, or
+  that is invalid.
+- Modify rewrites the entries whose stored length is L.
+- Delete rewrites the entries whose stored length is L with the longest
+  shorter prefix that covers the range, or marks them invalid.
+
+A run writes only the prefix RAM, one entry per slot, and skips entries that
+need no write. Part-one roots are written only to the root RAM, so a run never
+overwrites a root pointer.
+
+Trie and bank changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A node is one RAM word, so a change that fits in one node, one result word or
+one bank entry is written in place and is its own publish write. A change to a
+child array or a result bucket is made in a newly allocated block, filled off
+to the side, and published by one write of the word that points to it: the
+parent node, or the root RAM entry for a PL1 node. The old block is freed
+through the hold-back queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Order of writes
+   * - trie insert /17 to /24
+     - new bucket with the next hop inserted; new child array and PL1 node
+       where the path is missing; publish the node, the parent or the root
+   * - trie delete
+     - new bucket without the entry; if the node empties, a new child array
+       without it, and so on up to the root; one publish write at the highest
+       changed word
+   * - trie modify
+     - rewrite the one result word
+   * - long insert, hash bit already set
+     - bank entry (after any cuckoo moves); count + 1
+   * - long insert, hash bit clear
+     - new bucket with count 1 and any dummy nodes; bank entry; publish the
+       node with the hash bit set
+   * - long delete, count above one
+     - remove the bank entry; count - 1
+   * - long delete, last under its position
+     - new bucket without the count; publish the node with the hash bit clear
+       (or remove the emptied nodes); remove the bank entry
+   * - long modify
+     - rewrite the one bank entry
+
+A cuckoo move first writes the moved entry into its other bucket and then
+overwrites its old place, so a lookup finds it in one of the two at every
+moment. The engine plans the whole move path with reads before it writes
+anything, and an insert that needs more than four moves goes to the stash.
+
+A command checks existence, bank space and allocation before its first
+visible write. When it fails, blocks it already allocated are freed at once,
+because no lookup can have reached them, and nothing visible has changed.
+
+Command fence
+~~~~~~~~~~~~~
+
+Only one command is visible at a time. When a command completes, the engine
+records the sequence count of lookups accepted so far. The first visible write
+of the next command waits until the resolver has retired all of those
+lookups. Reads and private work of the next command go on during the wait.
+
+Allocator
+---------
+
+Each of the PL1, PL2 and result RAMs has a buddy allocator. Child arrays come
+from blocks of 1, 2, 4, 8 or 16 nodes and buckets from blocks of 1 to 32
+words, in powers of two. Every class has a doubly linked free list through the
+first word of its free blocks, with its head in registers. An allocation takes
+the head of its class, splits the smallest larger free block, or takes fresh
+memory at the high-water pointer. The free and class state of every smallest
+block sits in a private RAM of the allocator. List links are read and written
+through the slot port of the RAM they live in, and the update engine has
+priority on that port.
+
+A freed block enters the hold-back queue tagged with the lookup sequence count
+at the time of the free request, which comes after the unlinking write. The
+block is released to its free list once the resolver has retired every lookup
+counted there. A full hold-back queue stalls the engine and never drops a
+block. An allocation that finds no block waits for the hold-back queue to
+drain before it fails.
+
+Reset and initialization
+------------------------
+
+Reset clears all control state. After reset the update units run an
+initialization sweep that writes every segment entry and every bank bucket
+empty and clears the private copy, using every advancing cycle. Stash valid
+bits, allocator registers and the high-water pointers are reset, so the
+allocator never reads its private state above the high-water pointer. The
+lookup port stays not ready until the sweep ends.
+
+Sequence numbers
+----------------
+
+The front end counts accepted lookups and the resolver counts retired ones,
+both modulo 256. A lookup retires when it is pushed into the output buffer,
+after its last RAM read. At most 17 lookups are in flight. A waiter for count
+c latches that c has been reached as soon as the retire count minus c, modulo
+256, falls below 128, so an idle period cannot wrap it.

@@ -1,0 +1,210 @@
+// Shared widths, word formats, opcodes, status codes and pipeline schedule
+package plm_pkg;
+
+  // Port widths
+  localparam int unsigned KEY_W = 128;
+  localparam int unsigned V4_KEY_W = 32;
+  localparam int unsigned TAG_W = 24;
+  localparam int unsigned NH_W = 20;
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned CMD_TAG_W = 16;
+
+  // IPv4 address bits sit at the top of the internal key
+  localparam int unsigned V4_KEY_LSB = KEY_W - V4_KEY_W;
+
+  // Segment
+  localparam int unsigned SEG_BITS = 16;
+  localparam int unsigned SEG_DEPTH = 1 << SEG_BITS;
+  localparam int unsigned SEG_LEN_W = 5;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SEG_LEN_W-1:0] len;
+    logic [NH_W-1:0]      nh;
+  } seg_prefix_t;
+
+  localparam int unsigned SEG_PREFIX_W = $bits(seg_prefix_t);
+
+  // Trie nodes
+  localparam int unsigned STRIDE = 4;
+  localparam int unsigned INT_BM_W = 30;
+  localparam int unsigned EXT_BM_W = 16;
+  localparam int unsigned HASH_BM_W = 30;
+  localparam int unsigned PL1_PTR_W = 17;
+  localparam int unsigned CHILD_PTR_W = 18;
+  localparam int unsigned RES_PTR_W = 20;
+  localparam int unsigned NODE_W = 117;
+  localparam int unsigned NODE_PAD_W =
+      NODE_W - INT_BM_W - EXT_BM_W - HASH_BM_W - CHILD_PTR_W - RES_PTR_W;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PL1_PTR_W-1:0] ptr;
+  } seg_root_t;
+
+  localparam int unsigned SEG_ROOT_W = $bits(seg_root_t);
+
+  typedef struct packed {
+    logic [NODE_PAD_W-1:0]  pad;
+    logic [INT_BM_W-1:0]    int_bm;
+    logic [EXT_BM_W-1:0]    ext_bm;
+    logic [HASH_BM_W-1:0]   hash_bm;
+    logic [CHILD_PTR_W-1:0] child_ptr;
+    logic [RES_PTR_W-1:0]   result_ptr;
+  } node_t;
+
+  // Result words hold two 20-bit entries, entry 0 in the low half
+  localparam int unsigned RESULT_W = 2 * NH_W;
+  localparam int unsigned MAX_BUCKET_CLASS = 5;
+  localparam int unsigned MAX_ARRAY_CLASS = 4;
+  localparam int unsigned CLASS_W = 3;
+
+  // Bitmap position of a prefix of k bits (1 to 4) below the node, value v
+  function automatic int unsigned bitmap_pos(int unsigned k, int unsigned v);
+    return (1 << k) - 2 + v;
+  endfunction
+
+  // IPv4 long banks, bank b holds /(25 + b)
+  localparam int unsigned V4_BANKS = 8;
+  localparam int unsigned V4_BANK_FIRST_LEN = 25;
+  localparam int unsigned BUCKET_WAYS = 4;
+  localparam int unsigned STASH_DEPTH = 16;
+  localparam int unsigned STASH_IDX_W = 4;
+  localparam int unsigned BANK_IDX_MAX_W = 16;
+  localparam int unsigned MAX_CUCKOO_MOVES = 4;
+
+  typedef struct packed {
+    logic                valid;
+    logic [V4_KEY_W-1:0] key;
+    logic [NH_W-1:0]     nh;
+  } v4_entry_t;
+
+  localparam int unsigned V4_ENTRY_W = $bits(v4_entry_t);
+  localparam int unsigned V4_BUCKET_W = BUCKET_WAYS * V4_ENTRY_W;
+
+  typedef v4_entry_t [BUCKET_WAYS-1:0] v4_bucket_t;
+
+  // Trie level and node position that carry the hash bit of bank b
+  function automatic int unsigned v4_hang_len(int unsigned bank);
+    return 2 * 24 + 1 - (V4_BANK_FIRST_LEN + bank);
+  endfunction
+
+  // Hash bank index (H3): every key bit owns a fixed random row, the index is
+  // the XOR of the rows of the set bits. Rows come from an xorshift generator
+  // so the table is a constant of the source.
+  localparam int unsigned H3_ROWS = V4_BANKS * 2 * V4_KEY_W;
+
+  typedef logic [H3_ROWS-1:0][BANK_IDX_MAX_W-1:0] h3_table_t;
+
+  function automatic h3_table_t h3_build();
+    h3_table_t  table_out;
+    logic [31:0] state;
+    state = 32'h9e37_79b9;
+    for (int unsigned row = 0; row < H3_ROWS; row++) begin
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      table_out[row] = state[31:16];
+    end
+    return table_out;
+  endfunction
+
+  localparam h3_table_t H3_TABLE = h3_build();
+
+  // Key bits beyond the bank length must be zero on entry
+  function automatic logic [BANK_IDX_MAX_W-1:0] v4_bank_hash(int unsigned bank,
+                                                             int unsigned sub,
+                                                             logic [V4_KEY_W-1:0] key);
+    logic [BANK_IDX_MAX_W-1:0] hash;
+    hash = '0;
+    for (int unsigned i = 0; i < V4_KEY_W; i++) begin
+      if (key[i]) hash = hash ^ H3_TABLE[(bank*2+sub)*V4_KEY_W+i];
+    end
+    return hash;
+  endfunction
+
+  function automatic logic [V4_KEY_W-1:0] v4_mask(logic [V4_KEY_W-1:0] key, int unsigned len);
+    logic [V4_KEY_W-1:0] mask;
+    mask = (len == 0) ? '0 : ~(32'hffff_ffff >> len);
+    return key & mask;
+  endfunction
+
+  // Commands and completions
+  typedef enum logic [2:0] {
+    OP_NOP    = 3'd0,
+    OP_INSERT = 3'd1,
+    OP_DELETE = 3'd2,
+    OP_MODIFY = 3'd3
+  } opcode_e;
+
+  typedef enum logic [2:0] {
+    ST_OK        = 3'd0,
+    ST_EXISTS    = 3'd1,
+    ST_NOT_FOUND = 3'd2,
+    ST_NO_SPACE  = 3'd3,
+    ST_BANK_FULL = 3'd4,
+    ST_LINK_FULL = 3'd5,
+    ST_BAD_CMD   = 3'd6
+  } status_e;
+
+  localparam int unsigned FAMILY_V4 = 0;
+  localparam int unsigned FAMILY_V6 = 1;
+
+  typedef struct packed {
+    logic [2:0]           opcode;
+    logic                 family;
+    logic [LEN_W-1:0]     len;
+    logic [KEY_W-1:0]     prefix;
+    logic [NH_W-1:0]      nh;
+    logic [CMD_TAG_W-1:0] tag;
+  } cmd_t;
+
+  typedef struct packed {
+    status_e              status;
+    logic [CMD_TAG_W-1:0] tag;
+  } cpl_t;
+
+  // Lookup record and candidates
+  typedef struct packed {
+    logic             valid;
+    logic             family;
+    logic [SEQ_W-1:0] seq;
+    logic [TAG_W-1:0] tag;
+    logic [KEY_W-1:0] key;
+  } lookup_t;
+
+  typedef logic [V4_BANKS-1:0][1:0][BANK_IDX_MAX_W-1:0] v4_hashes_t;
+
+  typedef struct packed {
+    logic             hit;
+    logic [LEN_W-1:0] len;
+    logic [NH_W-1:0]  nh;
+  } cand_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             hit;
+    logic [NH_W-1:0]  nh;
+    logic [LEN_W-1:0] len;
+  } response_t;
+
+  // plm_v4 schedule, in advances after the acceptance cycle. A RAM read is
+  // issued in its stage and its data is consumed one stage later.
+  localparam int unsigned ST_SEG_ISSUE = 1;
+  localparam int unsigned ST_PL1_ISSUE = 3;
+  localparam int unsigned ST_PL2_ISSUE = 7;
+  localparam int unsigned ST_BANK_HI_ISSUE = 6;
+  localparam int unsigned ST_BANK_LO_ISSUE = 10;
+  localparam int unsigned ST_RESULT_ISSUE = 11;
+  localparam int unsigned ST_RESOLVE = 14;
+  localparam int unsigned ST_PUSH = 15;
+
+  // The update bubble enters at slot phase 3 and sits in stage s at phase (s + 3) mod 4
+  localparam logic [1:0] SLOT_ACCEPT_PHASE = 2'd3;
+
+  function automatic logic [1:0] slot_phase(int unsigned stage);
+    return 2'((stage + 3) % 4);
+  endfunction
+
+endpackage

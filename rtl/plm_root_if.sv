@@ -1,0 +1,10 @@
+// Part-one root pointer from the segment, valid in stage ST_PL1_ISSUE
+interface plm_root_if;
+  import plm_pkg::*;
+
+  logic      valid;
+  seg_root_t root;
+
+  modport source(output valid, output root);
+  modport sink(input valid, input root);
+endinterface
