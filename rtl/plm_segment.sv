@@ -1,0 +1,111 @@
+// Segment stage: /0 to /16 prefixes and the part-one root pointers.
+// Both RAMs are read in stage 1 at the first 16 address bits, and their data is
+// registered so that the candidate and the root pointer sit in flops in stage 3.
+// In the update slot of stage 1, and in every advancing cycle of the
+// initialization sweep, each RAM serves its own update port instead.
+module plm_segment
+  import plm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    plm_pipe_if.stage pipe,
+    plm_lookup_if.sink lookup,
+    plm_mem_if.ram prefix_port,
+    plm_mem_if.ram root_port,
+    plm_cand_if.source cand,
+    plm_root_if.source root
+);
+
+  localparam logic [1:0] SLOT_PHASE = slot_phase(ST_SEG_ISSUE);
+
+  logic slot;
+  logic lookup_read;
+  logic [SEG_BITS-1:0] lookup_addr;
+
+  logic prefix_en;
+  logic prefix_write;
+  logic [SEG_BITS-1:0] prefix_addr;
+  seg_prefix_t prefix_rdata;
+  logic prefix_pending_q;
+
+  logic root_en;
+  logic root_write;
+  logic [SEG_BITS-1:0] root_addr;
+  seg_root_t root_rdata;
+  logic root_pending_q;
+
+  cand_t cand_q;
+  seg_root_t root_q;
+
+  assign slot = pipe.advance && (pipe.init_busy || pipe.phase == SLOT_PHASE);
+  assign lookup_read = pipe.advance && lookup.stage1.valid;
+  assign lookup_addr = lookup.stage1.key[KEY_W-1-:SEG_BITS];
+
+  // Prefix RAM
+  assign prefix_en = slot ? prefix_port.req : lookup_read;
+  assign prefix_write = slot && prefix_port.write;
+  assign prefix_addr = slot ? prefix_port.addr : lookup_addr;
+
+  plm_ram #(
+      .DEPTH(SEG_DEPTH),
+      .WIDTH(SEG_PREFIX_W)
+  ) u_prefix_ram (
+      .clk  (clk),
+      .en   (prefix_en),
+      .write(prefix_write),
+      .addr (prefix_addr),
+      .wdata(prefix_port.wdata),
+      .rdata(prefix_rdata)
+  );
+
+  // Root RAM
+  assign root_en = slot ? root_port.req : lookup_read;
+  assign root_write = slot && root_port.write;
+  assign root_addr = slot ? root_port.addr : lookup_addr;
+
+  plm_ram #(
+      .DEPTH(SEG_DEPTH),
+      .WIDTH(SEG_ROOT_W)
+  ) u_root_ram (
+      .clk  (clk),
+      .en   (root_en),
+      .write(root_write),
+      .addr (root_addr),
+      .wdata(root_port.wdata),
+      .rdata(root_rdata)
+  );
+
+  // Slot read returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefix_pending_q <= 1'b0;
+      root_pending_q   <= 1'b0;
+    end else if (pipe.advance) begin
+      prefix_pending_q <= slot && prefix_port.req && !prefix_port.write;
+      root_pending_q   <= slot && root_port.req && !root_port.write;
+    end
+  end
+
+  assign prefix_port.slot = slot;
+  assign prefix_port.rvalid = prefix_pending_q && pipe.advance;
+  assign prefix_port.rdata = prefix_rdata;
+
+  assign root_port.slot = slot;
+  assign root_port.rvalid = root_pending_q && pipe.advance;
+  assign root_port.rdata = root_rdata;
+
+  // Stage 2 to 3
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      cand_q.hit <= prefix_rdata.valid;
+      cand_q.len <= LEN_W'(prefix_rdata.len);
+      cand_q.nh <= prefix_rdata.nh;
+      root_q <= root_rdata;
+    end
+  end
+
+  assign cand.cand  = cand_q;
+  assign root.valid = root_q.valid;
+  assign root.root  = root_q;
+
+endmodule
