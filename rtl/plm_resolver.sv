@@ -1,0 +1,158 @@
+// Result resolver and output buffer.
+// We carry the lookup record to stage 15 and the segment candidate to stage 14,
+// where the longest of the segment, trie and bank candidates is registered as
+// the response. Every advance pushes stage 15 into a two-entry buffer, bubbles
+// included, and every ready cycle pops one, so the latency in ready cycles is fixed.
+module plm_resolver
+  import plm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    plm_pipe_if.resolver pipe,
+    plm_lookup_if.sink lookup,
+    plm_cand_if.sink seg_cand,
+    plm_cand_if.sink trie_cand,
+    plm_cand_if.sink hash_cand,
+    output logic resp_valid,
+    input logic resp_ready,
+    output logic [TAG_W-1:0] resp_tag,
+    output logic resp_hit,
+    output logic [NH_W-1:0] resp_nh,
+    output logic [LEN_W-1:0] resp_len
+);
+
+  localparam int unsigned FIRST_CARRY = 2;
+  localparam int unsigned SEG_CAND_STAGE = ST_SEG_ISSUE + 2;
+  localparam int unsigned FIRST_SEG_CARRY = SEG_CAND_STAGE + 1;
+
+  typedef struct packed {
+    logic             family;
+    logic [SEQ_W-1:0] seq;
+    logic [TAG_W-1:0] tag;
+  } record_t;
+
+  typedef struct packed {
+    logic      valid;
+    response_t response;
+  } buffer_entry_t;
+
+  logic [ST_RESOLVE:FIRST_CARRY] stage_valid_q;
+  record_t [ST_RESOLVE:FIRST_CARRY] record_q;
+  cand_t [ST_RESOLVE:FIRST_SEG_CARRY] seg_q;
+
+  record_t resolve_record;
+  cand_t best;
+
+  logic push_valid_q;
+  logic [SEQ_W-1:0] push_seq_q;
+  response_t push_response_q;
+
+  logic [SEQ_W-1:0] retire_count_q;
+
+  buffer_entry_t push_entry;
+  buffer_entry_t head_q;
+  buffer_entry_t tail_q;
+  logic [1:0] occupancy_q;
+  logic push;
+  logic pop;
+  logic push_to_head;
+
+  // Lookup record, stages 2 to 14
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (pipe.advance) begin
+      stage_valid_q <= {stage_valid_q[ST_RESOLVE-1:FIRST_CARRY], lookup.stage1.valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      record_q[FIRST_CARRY] <= '{
+          family: lookup.stage1.family,
+          seq: lookup.stage1.seq,
+          tag: lookup.stage1.tag
+      };
+      record_q[ST_RESOLVE:FIRST_CARRY+1] <= record_q[ST_RESOLVE-1:FIRST_CARRY];
+    end
+  end
+
+  // Segment candidate, stages 4 to 14
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      seg_q <= {seg_q[ST_RESOLVE-1:FIRST_SEG_CARRY], seg_cand.cand};
+    end
+  end
+
+  // Longest candidate
+  // The three length ranges do not overlap, so a fixed priority picks the longest.
+  assign resolve_record = record_q[ST_RESOLVE];
+
+  always_comb begin
+    best = '0;
+    if (resolve_record.family == 1'(FAMILY_V4)) begin
+      if (hash_cand.cand.hit) best = hash_cand.cand;
+      else if (trie_cand.cand.hit) best = trie_cand.cand;
+      else if (seg_q[ST_RESOLVE].hit) best = seg_q[ST_RESOLVE];
+    end
+  end
+
+  // Stage 15
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+    end else if (pipe.advance) begin
+      push_valid_q <= stage_valid_q[ST_RESOLVE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      push_seq_q <= resolve_record.seq;
+      push_response_q <= '{tag: resolve_record.tag, hit: best.hit, nh: best.nh, len: best.len};
+    end
+  end
+
+  // Retirement
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_count_q <= '0;
+    end else if (pipe.advance && push_valid_q) begin
+      retire_count_q <= retire_count_q + 1'b1;
+    end
+  end
+
+  assign pipe.retire_count = retire_count_q;
+
+  // Output buffer
+  // It resets holding two bubbles, so its occupancy is always two minus the
+  // advance and a push never finds it full.
+  assign push = pipe.advance;
+  assign pop = resp_ready;
+  assign push_entry = '{valid: push_valid_q, response: push_response_q};
+  assign push_to_head = occupancy_q == 2'd0 || (occupancy_q == 2'd1 && pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+      occupancy_q <= 2'd2;
+    end else begin
+      if (push && push_to_head) head_q <= push_entry;
+      else if (pop) head_q <= tail_q;
+
+      if (push && !push_to_head) tail_q <= push_entry;
+
+      occupancy_q <= occupancy_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  // Reset is part of the gate because head_q still holds its old value in the
+  // first reset cycle.
+  assign resp_valid = rst_n && head_q.valid;
+  assign resp_tag = head_q.response.tag;
+  assign resp_hit = head_q.response.hit;
+  assign resp_nh = head_q.response.nh;
+  assign resp_len = head_q.response.len;
+
+endmodule
