@@ -1,0 +1,242 @@
+// One IPv4 long bank for prefixes of length 25 + BANK, with two sub-table RAMs
+// of four-entry buckets and a 16-entry stash in flops. A lookup reads its two
+// buckets in ISSUE_STAGE, registers the data, compares the eight entries and
+// the stash against its masked key, and picks the next hop in the stage after,
+// so the candidate is valid four stages after the issue. The update engine
+// reaches both RAMs in the slot cycle of the issue stage and writes the stash
+// directly.
+module plm_hash_bank
+  import plm_pkg::*;
+#(
+    parameter int unsigned BANK = 0,
+    parameter int unsigned BUCKETS = 1024,
+    parameter int unsigned ISSUE_STAGE = 6,
+    localparam int unsigned ADDR_W = $clog2(BUCKETS)
+) (
+    input logic clk,
+    input logic rst_n,
+    plm_pipe_if.stage pipe,
+    input logic issue_valid,
+    input logic issue_enable,
+    input logic [1:0][ADDR_W-1:0] issue_index,
+    input logic [V4_KEY_W-1:0] compare_key,
+    plm_mem_if.ram sub0_port,
+    plm_mem_if.ram sub1_port,
+    plm_stash_if.bank stash,
+    output cand_t cand
+);
+
+  localparam int unsigned LEN = V4_BANK_FIRST_LEN + BANK;
+  localparam int unsigned SUBS = 2;
+  localparam int unsigned WAYS = SUBS * BUCKET_WAYS;
+
+  // Slot ports
+  logic                                       slot;
+  logic       [       SUBS-1:0]               port_req;
+  logic       [       SUBS-1:0]               port_write;
+  logic       [       SUBS-1:0][  ADDR_W-1:0] port_addr;
+  v4_bucket_t [       SUBS-1:0]               port_wdata;
+  logic       [       SUBS-1:0]               read_pending_q;
+
+  // RAM side
+  logic       [       SUBS-1:0]               ram_en;
+  logic       [       SUBS-1:0]               ram_write;
+  logic       [       SUBS-1:0][  ADDR_W-1:0] ram_addr;
+  v4_bucket_t [       SUBS-1:0]               ram_rdata;
+
+  // Probe pipeline
+  logic                                       probe_read;
+  logic                                       probe_data_q;
+  logic                                       probe_compare_q;
+  v4_bucket_t [       SUBS-1:0]               bucket_q;
+  logic       [   V4_KEY_W-1:0]               masked_key;
+  logic       [       WAYS-1:0]               way_match;
+  logic       [       WAYS-1:0]               way_match_q;
+  logic       [       WAYS-1:0][    NH_W-1:0] way_nh_q;
+  logic       [STASH_DEPTH-1:0]               stash_match;
+  logic                                       stash_hit_q;
+  logic       [       NH_W-1:0]               stash_nh;
+  logic       [       NH_W-1:0]               stash_nh_q;
+  logic                                       select_hit;
+  logic       [       NH_W-1:0]               select_nh;
+  logic                                       cand_hit_q;
+  logic       [       NH_W-1:0]               cand_nh_q;
+
+  // Stash
+  logic       [STASH_DEPTH-1:0]               stash_valid_q;
+  logic       [STASH_DEPTH-1:0][V4_KEY_W-1:0] stash_key_q;
+  logic       [STASH_DEPTH-1:0][    NH_W-1:0] stash_nh_entry_q;
+
+  assign slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ISSUE_STAGE));
+
+  assign sub0_port.slot = slot;
+  assign sub1_port.slot = slot;
+  assign port_req = {sub1_port.req, sub0_port.req};
+  assign port_write = {sub1_port.write, sub0_port.write};
+  assign port_addr = {sub1_port.addr, sub0_port.addr};
+  assign port_wdata = {sub1_port.wdata, sub0_port.wdata};
+
+  // RAM access mux
+  assign probe_read = pipe.advance && issue_valid && issue_enable;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      ram_en[sub] = slot ? port_req[sub] : probe_read;
+      ram_write[sub] = slot && port_write[sub];
+      ram_addr[sub] = slot ? port_addr[sub] : issue_index[sub];
+    end
+  end
+
+  for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
+    plm_ram #(
+        .DEPTH(BUCKETS),
+        .WIDTH(V4_BUCKET_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en[sub]),
+        .write(ram_write[sub]),
+        .addr (ram_addr[sub]),
+        .wdata(port_wdata[sub]),
+        .rdata(ram_rdata[sub])
+    );
+  end
+
+  // Slot read return
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending_q <= '0;
+    end else if (pipe.advance) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        read_pending_q[sub] <= slot && port_req[sub] && !port_write[sub];
+      end
+    end
+  end
+
+  assign sub0_port.rvalid = read_pending_q[0] && pipe.advance;
+  assign sub1_port.rvalid = read_pending_q[1] && pipe.advance;
+  assign sub0_port.rdata  = ram_rdata[0];
+  assign sub1_port.rdata  = ram_rdata[1];
+
+  // Read and data stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_data_q <= 1'b0;
+      probe_compare_q <= 1'b0;
+    end else if (pipe.advance) begin
+      probe_data_q <= issue_valid && issue_enable;
+      probe_compare_q <= probe_data_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance) bucket_q <= ram_rdata;
+  end
+
+  // Compare stage
+  assign masked_key = v4_mask(compare_key, LEN);
+
+  always_comb begin
+    for (int sub = 0; sub < SUBS; sub++) begin
+      for (int way = 0; way < BUCKET_WAYS; way++) begin
+        way_match[sub*BUCKET_WAYS+way] = probe_compare_q && bucket_q[sub][way].valid
+            && bucket_q[sub][way].key == masked_key;
+      end
+    end
+  end
+
+  // Stash keys are unique, so at most one stash entry matches and an AND-OR
+  // gives its next hop. This keeps the sixteen stash next hops out of the
+  // select stage registers.
+  always_comb begin
+    stash_nh = '0;
+    for (int entry = 0; entry < STASH_DEPTH; entry++) begin
+      stash_match[entry] = probe_compare_q && stash_valid_q[entry]
+          && stash_key_q[entry] == masked_key;
+      stash_nh = stash_nh | (stash_match[entry] ? stash_nh_entry_q[entry] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      way_match_q <= '0;
+      stash_hit_q <= 1'b0;
+    end else if (pipe.advance) begin
+      way_match_q <= way_match;
+      stash_hit_q <= |stash_match;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      for (int sub = 0; sub < SUBS; sub++) begin
+        for (int way = 0; way < BUCKET_WAYS; way++) begin
+          way_nh_q[sub*BUCKET_WAYS+way] <= bucket_q[sub][way].nh;
+        end
+      end
+      stash_nh_q <= stash_nh;
+    end
+  end
+
+  // Select stage
+  always_comb begin
+    select_hit = stash_hit_q;
+    select_nh  = stash_hit_q ? stash_nh_q : '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (way_match_q[way]) begin
+        select_hit = 1'b1;
+        select_nh  = way_nh_q[way];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_hit_q <= 1'b0;
+      cand_nh_q  <= '0;
+    end else if (pipe.advance) begin
+      cand_hit_q <= select_hit;
+      cand_nh_q  <= select_nh;
+    end
+  end
+
+  assign cand.hit = cand_hit_q;
+  assign cand.len = LEN_W'(LEN);
+  assign cand.nh  = cand_nh_q;
+
+  // Stash storage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_valid_q <= '0;
+    end else if (pipe.advance && stash.write) begin
+      stash_valid_q[stash.write_index] <= stash.write_entry.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance && stash.write) begin
+      stash_key_q[stash.write_index] <= stash.write_entry.key;
+      stash_nh_entry_q[stash.write_index] <= stash.write_entry.nh;
+    end
+  end
+
+  // Stash query, free entry and count
+  always_comb begin
+    stash.query_hit = 1'b0;
+    stash.query_index = '0;
+    stash.free_found = 1'b0;
+    stash.free_index = '0;
+    stash.used = '0;
+    for (int entry = STASH_DEPTH - 1; entry >= 0; entry--) begin
+      if (stash_valid_q[entry] && stash_key_q[entry] == stash.query_key) begin
+        stash.query_hit   = 1'b1;
+        stash.query_index = STASH_IDX_W'(entry);
+      end
+      if (!stash_valid_q[entry]) begin
+        stash.free_found = 1'b1;
+        stash.free_index = STASH_IDX_W'(entry);
+      end
+      stash.used = stash.used + (STASH_IDX_W + 1)'(stash_valid_q[entry]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,129 @@
+// Probe stages of the eight IPv4 long banks. We carry the lookup key, its valid
+// bit and the bank hashes from the front end down to the issue stage of each
+// bank group (/29 to /32 in stage 6, /25 to /28 in stage 10). The high group
+// is reduced to its longest hit as soon as its candidates are ready and delayed
+// to stage 14, where it is merged with the low group into one candidate.
+module plm_hash_probe
+  import plm_pkg::*;
+#(
+    parameter int unsigned BANK_BUCKETS = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    plm_pipe_if.stage pipe,
+    plm_lookup_if.sink lookup,
+    plm_gate_if.probe gate,
+    plm_mem_if.ram bank_port[2*V4_BANKS],
+    plm_stash_if.bank stash[V4_BANKS],
+    plm_cand_if.source cand
+);
+
+  localparam int unsigned ADDR_W = $clog2(BANK_BUCKETS);
+  localparam int unsigned HI_FIRST_BANK = V4_BANKS / 2;
+  localparam int unsigned HI_READY = ST_BANK_HI_ISSUE + 4;
+  localparam int unsigned LO_READY = ST_BANK_LO_ISSUE + 4;
+  localparam int unsigned FIRST_STAGE = 2;
+  localparam int unsigned KEY_LAST_STAGE = ST_BANK_LO_ISSUE + 2;
+
+  logic                 valid_q    [FIRST_STAGE:ST_BANK_LO_ISSUE];
+  logic  [V4_KEY_W-1:0] key_q      [  FIRST_STAGE:KEY_LAST_STAGE];
+  cand_t                bank_cand  [                    V4_BANKS];
+  cand_t                hi_longest;
+  cand_t                hi_q       [         HI_READY+1:LO_READY];
+
+  if (LO_READY != ST_RESOLVE) begin : g_schedule_error
+    $error("low bank group must be ready in ST_RESOLVE");
+  end
+
+  // Lookup valid and key
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = FIRST_STAGE; stage <= ST_BANK_LO_ISSUE; stage++) begin
+        valid_q[stage] <= 1'b0;
+      end
+    end else if (pipe.advance) begin
+      valid_q[FIRST_STAGE] <= lookup.stage1.valid;
+      for (int stage = FIRST_STAGE + 1; stage <= ST_BANK_LO_ISSUE; stage++) begin
+        valid_q[stage] <= valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance) begin
+      key_q[FIRST_STAGE] <= lookup.stage1.key[KEY_W-1-:V4_KEY_W];
+      for (int stage = FIRST_STAGE + 1; stage <= KEY_LAST_STAGE; stage++) begin
+        key_q[stage] <= key_q[stage-1];
+      end
+    end
+  end
+
+  // Banks
+  for (genvar b = 0; b < V4_BANKS; b++) begin : g_bank
+    localparam int unsigned ISSUE = (b >= HI_FIRST_BANK) ? ST_BANK_HI_ISSUE : ST_BANK_LO_ISSUE;
+    localparam int unsigned INDEX_STAGES = ISSUE - FIRST_STAGE;
+
+    // Bucket indices from stage 3 to the issue stage
+    logic [INDEX_STAGES-1:0][1:0][ADDR_W-1:0] index_q;
+
+    always_ff @(posedge clk) begin
+      if (pipe.advance) begin
+        for (int sub = 0; sub < 2; sub++) begin
+          index_q[0][sub] <= lookup.hashes2[b][sub][ADDR_W-1:0];
+        end
+        for (int stage = 1; stage < INDEX_STAGES; stage++) begin
+          index_q[stage] <= index_q[stage-1];
+        end
+      end
+    end
+
+    plm_hash_bank #(
+        .BANK       (b),
+        .BUCKETS    (BANK_BUCKETS),
+        .ISSUE_STAGE(ISSUE)
+    ) u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .pipe        (pipe),
+        .issue_valid (valid_q[ISSUE]),
+        .issue_enable(gate.enable[b]),
+        .issue_index (index_q[INDEX_STAGES-1]),
+        .compare_key (key_q[ISSUE+2]),
+        .sub0_port   (bank_port[2*b]),
+        .sub1_port   (bank_port[2*b+1]),
+        .stash       (stash[b]),
+        .cand        (bank_cand[b])
+    );
+  end
+
+  // High group longest hit
+  always_comb begin
+    hi_longest = '0;
+    for (int b = HI_FIRST_BANK; b < V4_BANKS; b++) begin
+      if (bank_cand[b].hit) hi_longest = bank_cand[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = HI_READY + 1; stage <= LO_READY; stage++) begin
+        hi_q[stage] <= '0;
+      end
+    end else if (pipe.advance) begin
+      hi_q[HI_READY+1] <= hi_longest;
+      for (int stage = HI_READY + 2; stage <= LO_READY; stage++) begin
+        hi_q[stage] <= hi_q[stage-1];
+      end
+    end
+  end
+
+  // Merge in stage 14
+  always_comb begin
+    cand.cand = '0;
+    for (int b = 0; b < HI_FIRST_BANK; b++) begin
+      if (bank_cand[b].hit) cand.cand = bank_cand[b];
+    end
+    if (hi_q[LO_READY].hit) cand.cand = hi_q[LO_READY];
+  end
+
+endmodule
