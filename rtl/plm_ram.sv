@@ -37,9 +37,11 @@ module plm_ram #(
     logic                                  read_q;
     logic [WIDTH-1:0]                      hold_q;
     logic [ROW_W-1:0]                      row;
+    logic [MACRO_ADDR_W-1:0]               macro_addr;
 
     assign macro_in = (COLS * MACRO_WIDTH)'(wdata);
     assign row = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
+    assign macro_addr = MACRO_ADDR_W'(addr);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
@@ -47,7 +49,7 @@ module plm_ram #(
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
             .we_in  (write),
-            .addr_in(addr[MACRO_ADDR_W-1:0]),
+            .addr_in(macro_addr),
             .wd_in  (macro_in[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out (macro_out[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );

@@ -1,0 +1,11 @@
+// Black-box port view of the ASAP7 fakeram7_2048x39 macro for Yosys
+(* blackbox *)
+module fakeram7_2048x39 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [10:0] addr_in,
+    input  [38:0] wd_in,
+    output [38:0] rd_out
+);
+endmodule
