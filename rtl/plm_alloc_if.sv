@@ -14,6 +14,9 @@ interface plm_alloc_if;
   logic                 alloc_ok;
   logic [RES_PTR_W-1:0] alloc_addr;
 
+  // Set for the allocations of a delete, which may take the reserve block
+  logic                 alloc_reserve;
+
   // Immediate frees skip hold-back, for blocks no lookup has reached
   logic                 free_req;
   logic                 free_immediate;
@@ -28,6 +31,7 @@ interface plm_alloc_if;
       output alloc_req,
       output alloc_ram,
       output alloc_class,
+      output alloc_reserve,
       input alloc_done,
       input alloc_ok,
       input alloc_addr,
@@ -44,6 +48,7 @@ interface plm_alloc_if;
       input alloc_req,
       input alloc_ram,
       input alloc_class,
+      input alloc_reserve,
       output alloc_done,
       output alloc_ok,
       output alloc_addr,

@@ -1,0 +1,572 @@
+// Unit testbench for plm_allocator
+module tb_allocator;
+  import plm_pkg::*;
+
+  localparam int unsigned PL1_DEPTH = 64;
+  localparam int unsigned PL2_DEPTH = 256;
+  localparam int unsigned RESULT_DEPTH = 512;
+  localparam int unsigned HOLDBACK_DEPTH = 4;
+  localparam int unsigned POOLS = 3;
+  localparam int unsigned UNITS = 512;
+  localparam int unsigned MAX_LIVE = 1024;
+  localparam int DEPTHS[POOLS] = '{PL1_DEPTH, PL2_DEPTH, RESULT_DEPTH};
+  localparam int TOP_CLASS[POOLS] = '{0, MAX_ARRAY_CLASS, MAX_BUCKET_CLASS};
+  localparam int TIMEOUT = 200000;
+
+  typedef enum int {
+    PH_RANDOM,
+    PH_DRAIN,
+    PH_SETTLE,
+    PH_RECLAIM,
+    PH_DONE
+  } phase_e;
+
+  typedef enum int {
+    U_FREE,
+    U_LIVE,
+    U_HELD
+  } unit_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  plm_pipe_if pipe ();
+  plm_alloc_if alloc ();
+  plm_mem_if #(
+      .ADDR_W($clog2(PL1_DEPTH)),
+      .DATA_W(NODE_W)
+  ) pl1_port ();
+  plm_mem_if #(
+      .ADDR_W($clog2(PL2_DEPTH)),
+      .DATA_W(NODE_W)
+  ) pl2_port ();
+  plm_mem_if #(
+      .ADDR_W($clog2(RESULT_DEPTH)),
+      .DATA_W(RESULT_W)
+  ) result_port ();
+
+  plm_allocator #(
+      .PL1_DEPTH     (PL1_DEPTH),
+      .PL2_DEPTH     (PL2_DEPTH),
+      .RESULT_DEPTH  (RESULT_DEPTH),
+      .HOLDBACK_DEPTH(HOLDBACK_DEPTH)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pipe       (pipe),
+      .alloc      (alloc),
+      .pl1_port   (pl1_port),
+      .pl2_port   (pl2_port),
+      .result_port(result_port)
+  );
+
+  // Traffic knobs, changed every few thousand cycles
+  int ready_pct = 100;
+  int lookup_pct = 50;
+  int engine_pct = 30;
+  int alloc_pct = 60;
+  int immediate_pct = 20;
+  int replace_pct = 10;
+  int seed = 1;
+  int ops_target = 20000;
+
+  // Pipeline model, lookups retire 16 advances after acceptance
+  logic [15:0] inflight;
+
+  assign pipe.init_busy = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe.advance <= 1'b0;
+      pipe.phase <= '0;
+      pipe.accept_count <= '0;
+      pipe.retire_count <= '0;
+      inflight <= '0;
+    end else begin
+      pipe.advance <= $urandom_range(99) < ready_pct;
+      if (pipe.advance) begin
+        logic accepted;
+        accepted = pipe.phase != 2'd3 && $urandom_range(99) < lookup_pct;
+        pipe.phase <= pipe.phase + 2'd1;
+        inflight <= {inflight[14:0], accepted};
+        pipe.accept_count <= pipe.accept_count + SEQ_W'(accepted);
+        pipe.retire_count <= pipe.retire_count + SEQ_W'(inflight[15]);
+      end
+    end
+  end
+
+  // Slots and engine writes into live blocks
+  logic [POOLS-1:0] engine_busy;
+  logic [POOLS-1:0] engine_write;
+  logic [POOLS-1:0] target_valid;
+  int target_addr[POOLS];
+  logic [POOLS-1:0] slot;
+  logic [POOLS-1:0] rvalid_q;
+  logic [NODE_W-1:0] scribble;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < POOLS; k++) engine_busy[k] <= $urandom_range(99) < engine_pct;
+    scribble <= {$urandom, $urandom, $urandom, $urandom};
+  end
+
+  always_comb begin
+    for (int k = 0; k < POOLS; k++) begin
+      slot[k] = pipe.advance && pipe.phase == 2'(k) && !engine_busy[k];
+      engine_write[k] = pipe.advance && pipe.phase == 2'(k) && engine_busy[k] && target_valid[k];
+    end
+  end
+
+  assign pl1_port.slot = slot[0];
+  assign pl2_port.slot = slot[1];
+  assign result_port.slot = slot[2];
+  assign pl1_port.rvalid = rvalid_q[0];
+  assign pl2_port.rvalid = rvalid_q[1];
+  assign result_port.rvalid = rvalid_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid_q <= '0;
+    end else if (pipe.advance) begin
+      rvalid_q[0] <= slot[0] && pl1_port.req && !pl1_port.write;
+      rvalid_q[1] <= slot[1] && pl2_port.req && !pl2_port.write;
+      rvalid_q[2] <= slot[2] && result_port.req && !result_port.write;
+    end
+  end
+
+  plm_ram #(
+      .DEPTH(PL1_DEPTH),
+      .WIDTH(NODE_W)
+  ) u_pl1_ram (
+      .clk  (clk),
+      .en   ((slot[0] && pl1_port.req) || engine_write[0]),
+      .write(engine_write[0] || pl1_port.write),
+      .addr (engine_write[0] ? $clog2(PL1_DEPTH)'(target_addr[0]) : pl1_port.addr),
+      .wdata(engine_write[0] ? scribble : pl1_port.wdata),
+      .rdata(pl1_port.rdata)
+  );
+
+  plm_ram #(
+      .DEPTH(PL2_DEPTH),
+      .WIDTH(NODE_W)
+  ) u_pl2_ram (
+      .clk  (clk),
+      .en   ((slot[1] && pl2_port.req) || engine_write[1]),
+      .write(engine_write[1] || pl2_port.write),
+      .addr (engine_write[1] ? $clog2(PL2_DEPTH)'(target_addr[1]) : pl2_port.addr),
+      .wdata(engine_write[1] ? scribble : pl2_port.wdata),
+      .rdata(pl2_port.rdata)
+  );
+
+  plm_ram #(
+      .DEPTH(RESULT_DEPTH),
+      .WIDTH(RESULT_W)
+  ) u_result_ram (
+      .clk  (clk),
+      .en   ((slot[2] && result_port.req) || engine_write[2]),
+      .write(engine_write[2] || result_port.write),
+      .addr (engine_write[2] ? $clog2(RESULT_DEPTH)'(target_addr[2]) : result_port.addr),
+      .wdata(engine_write[2] ? scribble[RESULT_W-1:0] : result_port.wdata),
+      .rdata(result_port.rdata)
+  );
+
+  // Ownership model
+  unit_e unit_state[POOLS][UNITS];
+  logic [SEQ_W-1:0] unit_tag[POOLS][UNITS];
+  logic unit_reached[POOLS][UNITS];
+  int live_ram[MAX_LIVE];
+  int live_addr[MAX_LIVE];
+  int live_class[MAX_LIVE];
+  int live_count = 0;
+
+  // Engine side channels
+  phase_e test_phase = PH_RANDOM;
+  logic alloc_busy = 1'b0;
+  logic free_busy = 1'b0;
+  logic replace_busy = 1'b0;
+  int replace_ram = 0;
+  int replace_addr = 0;
+  int replace_class = 0;
+  int alloc_wait = 0;
+  int free_wait = 0;
+  int free_base = 0;
+  int free_class_now = 0;
+  int free_ram_now = 0;
+  logic free_imm_now = 1'b0;
+  logic [SEQ_W-1:0] free_tag = '0;
+  logic free_reached = 1'b0;
+  int reclaim_pool = 0;
+  int reclaim_count = 0;
+  int settle = 0;
+  int knob_timer = 0;
+  longint cycles = 0;
+
+  // Results
+  int errors = 0;
+  int ops = 0;
+  int alloc_ok_count[POOLS];
+  int alloc_fail_count[POOLS];
+  int release_count[POOLS];
+  int access_count[POOLS];
+  int latency_max[POOLS];
+  longint latency_sum[POOLS];
+  int replace_count = 0;
+
+  function automatic int block_size(int block_class);
+    return 1 << block_class;
+  endfunction
+
+  function automatic bit region_free(int ram, int base, int size);
+    for (int u = base; u < base + size; u++) if (unit_state[ram][u] == U_LIVE) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit overlaps(int base, int size, int other, int other_size);
+    return base < other + other_size && other < base + size;
+  endfunction
+
+  // The reserve blocks are the one piece of allocator state the model cannot
+  // predict, so they are read from the pools to excuse the regions they sit in.
+  function automatic bit reserved(int ram, int base, int size);
+    case (ram)
+      0: begin
+        if (u_dut.u_pl1.reserve_valid[0] && overlaps(
+                base, size, int'(u_dut.u_pl1.reserve_addr[0]), 1
+            ))
+          return 1;
+      end
+      1: begin
+        for (int j = 0; j <= MAX_ARRAY_CLASS; j++) begin
+          if (u_dut.u_pl2.reserve_valid[j] && overlaps(
+                  base, size, int'(u_dut.u_pl2.reserve_addr[j]), block_size(j)
+              ))
+            return 1;
+        end
+      end
+      default: begin
+        for (int j = 0; j <= MAX_BUCKET_CLASS; j++) begin
+          if (u_dut.u_result.reserve_valid[j] && overlaps(
+                  base, size, int'(u_dut.u_result.reserve_addr[j]), block_size(j)
+              ))
+            return 1;
+        end
+      end
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int reclaim_expected(int ram);
+    int chunk;
+    int count;
+    chunk = block_size(TOP_CLASS[ram]);
+    count = 0;
+    for (int b = 0; b < DEPTHS[ram]; b += chunk) if (!reserved(ram, b, chunk)) count++;
+    return count;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycles, message);
+  endtask
+
+  task automatic check_alloc();
+    int ram;
+    int size;
+    int base;
+    ram  = int'(alloc.alloc_ram);
+    size = block_size(int'(alloc.alloc_class));
+    base = int'(alloc.alloc_addr);
+    if (alloc_wait > latency_max[ram]) latency_max[ram] = alloc_wait;
+    latency_sum[ram] += alloc_wait;
+    if (alloc.alloc_ok) begin
+      alloc_ok_count[ram]++;
+      if (base % size != 0)
+        fail($sformatf("pool %0d: block %0h not aligned to %0d", ram, base, size));
+      if (base + size > DEPTHS[ram]) fail($sformatf("pool %0d: block %0h past the end", ram, base));
+      for (int u = base; u < base + size && u < DEPTHS[ram]; u++) begin
+        if (unit_state[ram][u] == U_LIVE)
+          fail($sformatf("pool %0d: unit %0h handed out twice", ram, u));
+        if (unit_state[ram][u] == U_HELD && !unit_reached[ram][u]) begin
+          fail($sformatf("pool %0d: unit %0h reused before its lookups retired", ram, u));
+        end
+        unit_state[ram][u] = U_LIVE;
+      end
+      if (live_count < MAX_LIVE) begin
+        live_ram[live_count]   = ram;
+        live_addr[live_count]  = base;
+        live_class[live_count] = int'(alloc.alloc_class);
+        live_count++;
+      end
+    end else begin
+      // With every release merged, no aligned free region of the class may remain
+      alloc_fail_count[ram]++;
+      if (alloc.alloc_reserve) fail($sformatf("pool %0d: delete answered no space", ram));
+      for (int b = 0; b < DEPTHS[ram]; b += size) begin
+        if (region_free(ram, b, size) && !reserved(ram, b, size)) begin
+          fail($sformatf(
+               "pool %0d: no space for class %0d but %0h is free", ram, alloc.alloc_class, b));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic start_alloc(int ram, int block_class, bit reserve);
+    alloc.alloc_req <= 1'b1;
+    alloc.alloc_reserve <= reserve;
+    alloc.alloc_ram <= 2'(ram);
+    alloc.alloc_class <= CLASS_W'(block_class);
+    alloc_busy = 1'b1;
+    alloc_wait = 0;
+  endtask
+
+  task automatic take_live(int index);
+    live_count--;
+    live_ram[index]   = live_ram[live_count];
+    live_addr[index]  = live_addr[live_count];
+    live_class[index] = live_class[live_count];
+  endtask
+
+  task automatic start_free_block(int ram, int base, int block_class, bit immediate);
+    free_ram_now = ram;
+    free_base = base;
+    free_class_now = block_class;
+    free_imm_now = immediate;
+    free_tag = pipe.accept_count;
+    free_reached = pipe.retire_count == pipe.accept_count;
+    alloc.free_req <= 1'b1;
+    alloc.free_immediate <= immediate;
+    alloc.free_ram <= 2'(free_ram_now);
+    alloc.free_class <= CLASS_W'(free_class_now);
+    alloc.free_addr <= RES_PTR_W'(free_base);
+    free_busy = 1'b1;
+    free_wait = 0;
+  endtask
+
+  task automatic start_free(int index, bit immediate);
+    int ram;
+    int base;
+    int block_class;
+    ram = live_ram[index];
+    base = live_addr[index];
+    block_class = live_class[index];
+    take_live(index);
+    start_free_block(ram, base, block_class, immediate);
+  endtask
+
+  // A delete copies a block into one of the same or a smaller class, then
+  // frees the old one through hold-back
+  task automatic start_replace(int index);
+    replace_ram   = live_ram[index];
+    replace_addr  = live_addr[index];
+    replace_class = live_class[index];
+    take_live(index);
+    start_alloc(replace_ram, $urandom_range(replace_class), 1'b1);
+    replace_busy = 1'b1;
+    replace_count++;
+  endtask
+
+  task automatic finish_free();
+    for (int u = free_base; u < free_base + block_size(free_class_now); u++) begin
+      if (free_imm_now) begin
+        unit_state[free_ram_now][u] = U_FREE;
+      end else begin
+        unit_state[free_ram_now][u] = U_HELD;
+        unit_tag[free_ram_now][u] = free_tag;
+        unit_reached[free_ram_now][u] = free_reached;
+      end
+    end
+    release_count[free_ram_now]++;
+  endtask
+
+  function automatic int random_class(int ram);
+    int roll;
+    if (TOP_CLASS[ram] == 0) return 0;
+    roll = $urandom_range(99);
+    if (roll < 35) return 0;
+    if (roll < 55) return 1;
+    return $urandom_range(TOP_CLASS[ram]);
+  endfunction
+
+  // Engine model, stepping on advance like the update engine
+  always @(posedge clk) begin
+    if (rst_n) cycles++;
+    if (rst_n && pipe.advance) begin
+      for (int k = 0; k < POOLS; k++) begin
+        if (slot[k] && (k == 0 ? pl1_port.req : k == 1 ? pl2_port.req : result_port.req)) begin
+          access_count[k]++;
+        end
+      end
+
+      // A held block is safe once the retire count has met its tag
+      for (int k = 0; k < POOLS; k++) begin
+        for (int u = 0; u < DEPTHS[k]; u++) begin
+          if (unit_state[k][u] == U_HELD && !unit_reached[k][u] && pipe.retire_count == unit_tag[k][u]) begin
+            unit_reached[k][u] = 1'b1;
+          end
+        end
+      end
+      if (free_busy && pipe.retire_count == free_tag) free_reached = 1'b1;
+
+      // Allocation channel
+      if (alloc_busy) begin
+        alloc_wait++;
+        if (alloc.alloc_done) begin
+          check_alloc();
+          alloc.alloc_req <= 1'b0;
+          alloc_busy = 1'b0;
+          ops++;
+          if (test_phase == PH_RECLAIM) begin
+            if (alloc.alloc_ok) begin
+              reclaim_count++;
+            end else begin
+              if (reclaim_count != reclaim_expected(reclaim_pool)) begin
+                fail($sformatf(
+                     "pool %0d: reclaimed %0d top-class blocks, expected %0d",
+                     reclaim_pool,
+                     reclaim_count,
+                     reclaim_expected(
+                         reclaim_pool
+                     )
+                     ));
+              end
+              reclaim_pool++;
+              reclaim_count = 0;
+            end
+          end
+        end else if (alloc_wait > TIMEOUT) begin
+          fail("allocation never answered");
+          $fatal(1, "deadlock");
+        end
+      end
+
+      // Free channel
+      if (free_busy) begin
+        free_wait++;
+        if (alloc.free_ack) begin
+          finish_free();
+          alloc.free_req <= 1'b0;
+          free_busy = 1'b0;
+          replace_busy = 1'b0;
+          ops++;
+        end else if (free_wait > TIMEOUT) begin
+          fail("free never acknowledged");
+          $fatal(1, "deadlock");
+        end
+      end
+
+      // Next operations
+      case (test_phase)
+        PH_RANDOM: begin
+          if (replace_busy) begin
+            if (!alloc_busy && !free_busy) begin
+              start_free_block(replace_ram, replace_addr, replace_class, 1'b0);
+            end
+          end else if (!alloc_busy && !free_busy && live_count > 0 && $urandom_range(
+                  99
+              ) < replace_pct) begin
+            start_replace($urandom_range(live_count - 1));
+          end else begin
+            if (!alloc_busy && $urandom_range(99) < alloc_pct) begin
+              automatic int ram = $urandom_range(POOLS - 1);
+              start_alloc(ram, random_class(ram), 1'b0);
+            end
+            if (!free_busy && live_count > 0 && $urandom_range(99) >= alloc_pct) begin
+              start_free($urandom_range(live_count - 1), $urandom_range(99) < immediate_pct);
+            end
+          end
+          if (ops >= ops_target && !replace_busy) test_phase = PH_DRAIN;
+        end
+        PH_DRAIN: begin
+          if (!free_busy && live_count > 0) begin
+            start_free($urandom_range(live_count - 1), $urandom_range(99) < immediate_pct);
+          end
+          if (!free_busy && !alloc_busy && live_count == 0) begin
+            test_phase = PH_SETTLE;
+            settle = 0;
+          end
+        end
+        PH_SETTLE: begin
+          if (alloc.holdback_empty) settle++;
+          if (settle > 2000) begin
+            test_phase = PH_RECLAIM;
+            reclaim_pool = 0;
+            reclaim_count = 0;
+          end
+        end
+        PH_RECLAIM: begin
+          if (reclaim_pool == POOLS) test_phase = PH_DONE;
+          else if (!alloc_busy) start_alloc(reclaim_pool, TOP_CLASS[reclaim_pool], 1'b0);
+        end
+        default: ;
+      endcase
+
+      // Next engine write target, one live block's word
+      target_valid <= '0;
+      if (live_count > 0) begin
+        automatic int pick = $urandom_range(live_count - 1);
+        automatic int ram = live_ram[pick];
+        target_valid[ram] <= 1'b1;
+        target_addr[ram]  <= live_addr[pick] + $urandom_range(block_size(live_class[pick]) - 1);
+      end
+
+      // New traffic mix
+      knob_timer++;
+      if (knob_timer >= 3000) begin
+        knob_timer = 0;
+        ready_pct = ($urandom_range(2) == 0) ? 60 : ($urandom_range(1) == 0) ? 90 : 100;
+        lookup_pct = $urandom_range(3) * 33;
+        engine_pct = ($urandom_range(3) == 0) ? 95 : $urandom_range(60);
+        alloc_pct = ($urandom_range(1) == 0) ? 75 : 30 + $urandom_range(30);
+        immediate_pct = $urandom_range(2) * 25;
+        replace_pct = $urandom_range(3) * 10;
+      end
+    end
+  end
+
+  initial begin
+    for (int k = 0; k < POOLS; k++) begin
+      alloc_ok_count[k] = 0;
+      alloc_fail_count[k] = 0;
+      release_count[k] = 0;
+      access_count[k] = 0;
+      latency_max[k] = 0;
+      latency_sum[k] = 0;
+      for (int u = 0; u < UNITS; u++) begin
+        unit_state[k][u]   = U_FREE;
+        unit_reached[k][u] = 1'b0;
+      end
+    end
+    target_valid = '0;
+    alloc.alloc_req = 1'b0;
+    alloc.alloc_ram = '0;
+    alloc.alloc_class = '0;
+    alloc.alloc_reserve = 1'b0;
+    alloc.free_req = 1'b0;
+    alloc.free_immediate = 1'b0;
+    alloc.free_ram = '0;
+    alloc.free_class = '0;
+    alloc.free_addr = '0;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    if ($value$plusargs("ops=%d", ops_target)) $display("ops %0d", ops_target);
+    void'($urandom(seed));
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (test_phase == PH_DONE);
+    repeat (10) @(posedge clk);
+
+    for (int k = 0; k < POOLS; k++) begin
+      $display(
+          "pool %0d: %0d allocated, %0d no space, %0d freed, %0d slot accesses, latency max %0d mean %0.1f advances",
+          k, alloc_ok_count[k], alloc_fail_count[k], release_count[k], access_count[k],
+          latency_max[k], real'(latency_sum[k]) / real'(alloc_ok_count[k] + alloc_fail_count[k]));
+    end
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS: %0d operations (%0d deletes) in %0d cycles", ops, replace_count, cycles);
+    $finish;
+  end
+
+endmodule
