@@ -1,0 +1,1 @@
+rtl/models/fakeram7_2048x39.sv
