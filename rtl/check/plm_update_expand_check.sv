@@ -1,0 +1,129 @@
+// Assertions for plm_update_expand
+module plm_update_expand_check
+  import plm_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       advance,
+    input logic                       op_req,
+    input cmd_t                       op_cmd,
+    input logic                       op_done,
+    input status_e                    op_status,
+    input logic                       port_slot,
+    input logic                       port_req,
+    input logic                       port_write,
+    input logic        [SEG_BITS-1:0] port_addr,
+    input seg_prefix_t                port_wdata,
+    input logic                       sweep_busy,
+    input logic                       sweeping,
+    input logic        [         2:0] state
+);
+
+  logic                 done_seen_q;
+  logic [SEG_LEN_W-1:0] cmd_len;
+  logic [ SEG_BITS-1:0] cmd_segment;
+  logic [ SEG_BITS-1:0] range_mask;
+
+  assign cmd_len = SEG_LEN_W'(op_cmd.len);
+  assign cmd_segment = op_cmd.prefix[KEY_W-1-:SEG_BITS];
+  assign range_mask = SEG_BITS'(32'hffff << (SEG_BITS - 32'(cmd_len)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_seen_q <= 1'b0;
+    else if (!op_req) done_seen_q <= 1'b0;
+    else if (op_done && advance) done_seen_q <= 1'b1;
+  end
+
+  // Op handshake
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_req && !(op_done && advance) |=> op_req && $stable(
+      op_cmd
+  ));
+
+  a_done_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> op_req);
+
+  a_done_one_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done && advance |=> !op_done);
+
+  a_one_done_per_req :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> !done_seen_q);
+
+  a_short_len :
+  assert property (@(posedge clk) disable iff (!rst_n) op_req |-> op_cmd.len <= LEN_W'(SEG_BITS));
+
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_done |-> (op_status == ST_OK)
+             || (op_status == ST_EXISTS && op_cmd.opcode == OP_INSERT)
+             || (op_status == ST_NOT_FOUND && op_cmd.opcode inside {OP_DELETE, OP_MODIFY}));
+
+  // Sweep
+  a_sweep_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy == sweeping);
+
+  a_no_done_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> !op_done);
+
+  a_sweep_writes_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req && sweep_busy |-> port_write && port_wdata == '0);
+
+  // Port
+  a_port_in_op :
+  assert property (@(posedge clk) disable iff (!rst_n) port_req |-> sweep_busy || op_req);
+
+  a_port_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) port_req |-> port_write);
+
+  a_port_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req && !port_slot |=> port_req && $stable(
+      port_addr
+  ) && $stable(
+      port_wdata
+  ));
+
+  a_run_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req && !sweep_busy |-> ((port_addr ^ cmd_segment) & range_mask) == '0);
+
+  a_run_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req && !sweep_busy |->
+      ((op_cmd.opcode == OP_DELETE)
+        ? (port_wdata.valid ? port_wdata.len < cmd_len : port_wdata == '0)
+        : (port_wdata.valid && port_wdata.len == cmd_len && port_wdata.nh == op_cmd.nh)));
+
+  // Frozen cycles
+  a_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(
+      state
+  ) && $stable(
+      port_req
+  ) && $stable(
+      port_addr
+  ) && $stable(
+      op_done
+  ));
+
+endmodule
+
+bind plm_update_expand plm_update_expand_check u_update_expand_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .advance   (pipe.advance),
+    .op_req    (op.req),
+    .op_cmd    (op.cmd),
+    .op_done   (op.done),
+    .op_status (op.status),
+    .port_slot (prefix_port.slot),
+    .port_req  (prefix_port.req),
+    .port_write(prefix_port.write),
+    .port_addr (prefix_port.addr),
+    .port_wdata(prefix_port.wdata),
+    .sweep_busy(sweep_busy),
+    .sweeping  (state_q == S_SWEEP),
+    .state     (state_q)
+);
