@@ -1,0 +1,177 @@
+// Assertions for plm_update_bank
+module plm_update_bank_check
+  import plm_pkg::*;
+#(
+    parameter int unsigned INDEX_W = 10
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           advance,
+    input logic                                           op_req,
+    input logic       [                 1:0]              op_op,
+    input logic       [$clog2(V4_BANKS)-1:0]              op_bank,
+    input logic       [        V4_KEY_W-1:0]              op_key,
+    input logic       [            NH_W-1:0]              op_nh,
+    input logic                                           op_done,
+    input logic                                           op_found,
+    input logic                                           op_full,
+    input logic       [      2*V4_BANKS-1:0]              port_slot,
+    input logic       [      2*V4_BANKS-1:0]              port_req,
+    input logic       [                 1:0]              sub_write,
+    input logic       [                 1:0][INDEX_W-1:0] sub_addr,
+    input v4_bucket_t [                 1:0]              sub_wdata,
+    input logic                                           stash_write,
+    input logic       [                 1:0]              read_pending,
+    input logic       [                 1:0]              sub_rvalid,
+    input logic                                           sweep_busy,
+    input logic                                           sweeping,
+    input logic       [                 3:0]              state
+);
+
+  localparam logic [1:0] BANK_PLACE = 2'd1;
+
+  logic done_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_seen_q <= 1'b0;
+    else if (!op_req) done_seen_q <= 1'b0;
+    else if (op_done && advance) done_seen_q <= 1'b1;
+  end
+
+  // Op handshake
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_req && !(op_done && advance) |=> op_req
+        && $stable(
+      op_op
+  ) && $stable(
+      op_bank
+  ) && $stable(
+      op_key
+  ) && $stable(
+      op_nh
+  ));
+
+  a_done_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> op_req);
+
+  a_done_one_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done && advance |=> !op_done);
+
+  a_one_done_per_req :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> !done_seen_q);
+
+  a_full_only_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_done && op_full |-> op_op == BANK_PLACE && !op_found);
+
+  a_key_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) op_req |-> op_key == v4_mask(
+      op_key, V4_BANK_FIRST_LEN + 32'(op_bank)
+  ));
+
+  // Sweep
+  a_sweep_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy == sweeping);
+
+  a_no_done_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_busy |-> !op_done);
+
+  a_sweep_writes_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_busy |-> sub_write == 2'b11 && sub_wdata == '0 && !stash_write);
+
+  // Stash writes only inside an op
+  a_stash_in_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stash_write && advance |-> op_req && !sweep_busy);
+
+  // Ports
+  for (genvar p = 0; p < 2 * V4_BANKS; p++) begin : g_port
+    a_write_in_op_or_sweep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_req[p] && sub_write[p%2] |-> sweep_busy || op_req);
+
+    a_own_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_req[p] && !sweep_busy |-> op_bank == ($clog2(
+        V4_BANKS
+    ))'(p / 2));
+
+    a_port_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_req[p] && !port_slot[p] |=> port_req[p]
+          && $stable(
+        sub_write[p%2]
+    ) && $stable(
+        sub_addr[p%2]
+    ) && $stable(
+        sub_wdata[p%2]
+    ));
+  end
+
+  // Read data comes in the first advancing cycle after the slot
+  for (genvar s = 0; s < 2; s++) begin : g_read
+    a_read_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_pending[s] && advance |-> sub_rvalid[s]);
+  end
+
+  // A bucket word never holds one key twice
+  for (genvar s = 0; s < 2; s++) begin : g_word
+    logic duplicate;
+    always_comb begin
+      duplicate = 1'b0;
+      for (int i = 0; i < BUCKET_WAYS; i++) begin
+        for (int j = i + 1; j < BUCKET_WAYS; j++) begin
+          if (sub_wdata[s][i].valid && sub_wdata[s][j].valid
+              && sub_wdata[s][i].key == sub_wdata[s][j].key) begin
+            duplicate = 1'b1;
+          end
+        end
+      end
+    end
+
+    a_no_duplicate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (port_req != '0) && sub_write[s] |-> !duplicate);
+  end
+
+  // Frozen cycles
+  a_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(
+      state
+  ) && $stable(
+      port_req
+  ) && $stable(
+      op_done
+  ));
+
+endmodule
+
+bind plm_update_bank plm_update_bank_check #(
+    .INDEX_W(INDEX_W)
+) u_update_bank_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance     (pipe.advance),
+    .op_req      (op.req),
+    .op_op       (op.op),
+    .op_bank     (op.bank),
+    .op_key      (op.key),
+    .op_nh       (op.nh),
+    .op_done     (op.done),
+    .op_found    (op.found),
+    .op_full     (op.full),
+    .port_slot   (port_slot),
+    .port_req    (port_req_q),
+    .sub_write   (sub_write_q),
+    .sub_addr    (sub_addr_q),
+    .sub_wdata   (sub_wdata_q),
+    .stash_write (stash_write_q),
+    .read_pending(read_pending_q),
+    .sub_rvalid  (sub_rvalid),
+    .sweep_busy  (sweep_busy),
+    .sweeping    (state_q == S_SWEEP),
+    .state       (state_q)
+);

@@ -1,0 +1,419 @@
+// Update side of the IPv4 long banks. Every op reads the two candidate buckets
+// of its key in one slot and checks the stash, then writes back at most one
+// bucket word or one stash entry. A PLACE into a full bucket pair runs two
+// random cuckoo walks at once, one from each bucket, reading one bucket per
+// walk per slot (the walks always sit in opposite sub-tables). The shorter walk
+// that finds room is carried out from its far end, and if neither finds room
+// within MAX_CUCKOO_MOVES moves the entry goes to the stash.
+module plm_update_bank
+  import plm_pkg::*;
+#(
+    parameter int unsigned BANK_BUCKETS = 1024
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+           plm_pipe_if.stage   pipe,
+           plm_bank_op_if.unit op,
+           plm_mem_if.master   bank_port [2*V4_BANKS],
+           plm_stash_if.master stash     [  V4_BANKS],
+    output logic               sweep_busy
+);
+
+  localparam int unsigned PORTS = 2 * V4_BANKS;
+  localparam int unsigned BANK_W = $clog2(V4_BANKS);
+  localparam int unsigned INDEX_W = $clog2(BANK_BUCKETS);
+  localparam int unsigned WAY_W = $clog2(BUCKET_WAYS);
+  localparam int unsigned LEVELS = MAX_CUCKOO_MOVES + 1;
+  localparam int unsigned LEVEL_W = $clog2(LEVELS);
+  localparam int unsigned FILL_W = $clog2(BUCKET_WAYS + 1);
+  localparam int unsigned LFSR_W = 16;
+  localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hace1;
+
+  typedef enum logic [3:0] {
+    S_SWEEP,
+    S_IDLE,
+    S_HASH,
+    S_PROBE,
+    S_WALK,
+    S_EXECUTE,
+    S_STASH,
+    S_FINISH,
+    S_DONE
+  } state_e;
+
+  function automatic logic [INDEX_W-1:0] bucket_index(logic [BANK_W-1:0] bank, logic sub,
+                                                      logic [V4_KEY_W-1:0] key);
+    return INDEX_W'(v4_bank_hash(int'(bank), int'(sub), key));
+  endfunction
+
+  state_e                                                     state_q;
+  logic                                                       sweep_busy_q;
+  logic       [            1:0]                               opcode_q;
+  logic       [     BANK_W-1:0]                               bank_q;
+  logic       [   V4_KEY_W-1:0]                               key_q;
+  logic       [       NH_W-1:0]                               nh_q;
+  logic                                                       done_q;
+  logic                                                       found_q;
+  logic                                                       full_q;
+
+  // Port registers, shared by the ports of one sub-table
+  logic       [      PORTS-1:0]                               port_req_q;
+  logic       [            1:0]                               sub_write_q;
+  logic       [            1:0][    INDEX_W-1:0]              sub_addr_q;
+  v4_bucket_t [            1:0]                               sub_wdata_q;
+  logic       [            1:0]                               read_pending_q;
+  v4_bucket_t [            1:0]                               read_word_q;
+
+  // Cuckoo walks, walk w starts in sub-table w
+  v4_bucket_t [            1:0][     LEVELS-1:0]              path_word_q;
+  logic       [            1:0][     LEVELS-1:0][INDEX_W-1:0] path_index_q;
+  logic       [            1:0][     LEVELS-1:0][  WAY_W-1:0] path_way_q;
+  logic       [            1:0]                               walk_alive_q;
+  logic       [    LEVEL_W-1:0]                               level_q;
+  logic                                                       pick_q;
+  logic       [     LFSR_W-1:0]                               lfsr_q;
+
+  // Stash write
+  logic                                                       stash_write_q;
+  logic       [STASH_IDX_W-1:0]                               stash_index_q;
+  v4_entry_t                                                  stash_entry_q;
+
+  // Port and stash views
+  logic       [      PORTS-1:0]                               port_slot;
+  logic       [      PORTS-1:0]                               port_rvalid;
+  logic       [      PORTS-1:0][V4_BUCKET_W-1:0]              port_rdata;
+  logic       [      PORTS-1:0]                               port_accept;
+  logic       [            1:0]                               sub_rvalid;
+  v4_bucket_t [            1:0]                               sub_rdata;
+  logic       [   V4_BANKS-1:0]                               stash_hit_all;
+  logic       [   V4_BANKS-1:0][STASH_IDX_W-1:0]              stash_hit_index_all;
+  logic       [   V4_BANKS-1:0]                               stash_free_all;
+  logic       [   V4_BANKS-1:0][STASH_IDX_W-1:0]              stash_free_index_all;
+  logic                                                       stash_hit;
+  logic                                                       stash_free;
+  logic                                                       port_busy;
+  logic                                                       all_accepted;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assign bank_port[p].req = port_req_q[p];
+    assign bank_port[p].write = sub_write_q[p%2];
+    assign bank_port[p].addr = sub_addr_q[p%2];
+    assign bank_port[p].wdata = sub_wdata_q[p%2];
+    assign port_slot[p] = bank_port[p].slot;
+    assign port_rvalid[p] = bank_port[p].rvalid;
+    assign port_rdata[p] = bank_port[p].rdata;
+  end
+
+  for (genvar b = 0; b < V4_BANKS; b++) begin : g_stash
+    assign stash[b].query_key = key_q;
+    assign stash[b].write = stash_write_q && bank_q == BANK_W'(b) && pipe.advance;
+    assign stash[b].write_index = stash_index_q;
+    assign stash[b].write_entry = stash_entry_q;
+    assign stash_hit_all[b] = stash[b].query_hit;
+    assign stash_hit_index_all[b] = stash[b].query_index;
+    assign stash_free_all[b] = stash[b].free_found;
+    assign stash_free_index_all[b] = stash[b].free_index;
+  end
+
+  assign port_accept  = port_slot & port_req_q;
+  assign all_accepted = (port_req_q & ~port_accept) == '0;
+
+  for (genvar s = 0; s < 2; s++) begin : g_sub
+    assign sub_rvalid[s] = port_rvalid[{bank_q, 1'(s)}];
+    assign sub_rdata[s]  = port_rdata[{bank_q, 1'(s)}];
+  end
+
+  assign stash_hit = stash_hit_all[bank_q];
+  assign stash_free = stash_free_all[bank_q];
+  assign port_busy = port_req_q != '0 || read_pending_q != '0 || stash_write_q;
+
+  assign sweep_busy = sweep_busy_q;
+  assign op.done = done_q;
+  assign op.found = found_q;
+  assign op.full = full_q;
+
+  v4_entry_t new_entry;
+  assign new_entry = '{valid: 1'b1, key: key_q, nh: nh_q};
+
+  // Home bucket of the key in each sub-table
+  logic [1:0][INDEX_W-1:0] home_index;
+  assign home_index[0] = bucket_index(bank_q, 1'b0, key_q);
+  assign home_index[1] = bucket_index(bank_q, 1'b1, key_q);
+
+  // Probe of the two home buckets
+  logic       [1:0]             home_hit;
+  logic       [1:0][ WAY_W-1:0] home_hit_way;
+  logic       [1:0][FILL_W-1:0] home_fill;
+  logic       [1:0][ WAY_W-1:0] home_free_way;
+  logic                         place_sub;
+  v4_bucket_t [1:0]             home_changed;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      home_hit[s] = 1'b0;
+      home_hit_way[s] = '0;
+      home_fill[s] = '0;
+      home_free_way[s] = '0;
+      for (int w = BUCKET_WAYS - 1; w >= 0; w--) begin
+        if (read_word_q[s][w].valid && read_word_q[s][w].key == key_q) begin
+          home_hit[s] = 1'b1;
+          home_hit_way[s] = WAY_W'(w);
+        end
+        if (read_word_q[s][w].valid) home_fill[s] = home_fill[s] + 1'b1;
+        else home_free_way[s] = WAY_W'(w);
+      end
+
+      home_changed[s] = read_word_q[s];
+      unique case (opcode_q)
+        op.BANK_PLACE: home_changed[s][home_free_way[s]] = new_entry;
+        op.BANK_REMOVE: home_changed[s][home_hit_way[s]] = '0;
+        op.BANK_MODIFY: home_changed[s][home_hit_way[s]].nh = nh_q;
+        default: ;
+      endcase
+    end
+    place_sub = home_fill[1] < home_fill[0];
+  end
+
+  // One step of both walks at level_q
+  v4_bucket_t [1:0]              walk_word;
+  logic       [1:0]              walk_room;
+  logic       [1:0][  WAY_W-1:0] walk_room_way;
+  logic       [1:0][  WAY_W-1:0] victim_way;
+  logic       [1:0]              next_sub;
+  logic       [1:0][INDEX_W-1:0] next_index;
+  logic       [1:0]              revisit;
+  logic       [1:0]              walk_alive_next;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      walk_word[w] = read_word_q[1'(w)^level_q[0]];
+      walk_room[w] = 1'b0;
+      walk_room_way[w] = '0;
+      for (int way = BUCKET_WAYS - 1; way >= 0; way--) begin
+        if (!walk_word[w][way].valid) begin
+          walk_room[w] = walk_alive_q[w];
+          walk_room_way[w] = WAY_W'(way);
+        end
+      end
+
+      victim_way[w] = lfsr_q[w*WAY_W+:WAY_W];
+      next_sub[w] = 1'(w) ^ !level_q[0];
+      next_index[w] = bucket_index(bank_q, next_sub[w], walk_word[w][victim_way[w]].key);
+
+      // A walk that comes back to a bucket it already holds is dropped, because
+      // the second write would be planned from a stale copy of that bucket.
+      revisit[w] = 1'b0;
+      for (int level = 0; level < int'(LEVELS); level++) begin
+        if (LEVEL_W'(level) <= level_q && 1'(level) != level_q[0]
+            && path_index_q[w][level] == next_index[w]) begin
+          revisit[w] = 1'b1;
+        end
+      end
+    end
+    walk_alive_next = walk_alive_q & ~revisit;
+  end
+
+  // Move write at level_q of the chosen walk
+  logic       [LEVEL_W-1:0] below_level;
+  v4_bucket_t               below_word;
+  v4_entry_t                incoming;
+  v4_bucket_t               move_word;
+  logic                     move_sub;
+
+  always_comb begin
+    below_level = (level_q == '0) ? '0 : level_q - 1'b1;
+    below_word = path_word_q[pick_q][below_level];
+    incoming = (level_q == '0) ? new_entry : below_word[path_way_q[pick_q][below_level]];
+    move_word = path_word_q[pick_q][level_q];
+    move_word[path_way_q[pick_q][level_q]] = incoming;
+    move_sub = pick_q ^ level_q[0];
+  end
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= S_SWEEP;
+      sweep_busy_q <= 1'b1;
+      opcode_q <= '0;
+      bank_q <= '0;
+      key_q <= '0;
+      nh_q <= '0;
+      done_q <= 1'b0;
+      found_q <= 1'b0;
+      full_q <= 1'b0;
+      port_req_q <= '1;
+      sub_write_q <= '1;
+      sub_addr_q <= '0;
+      sub_wdata_q <= '0;
+      read_pending_q <= '0;
+      walk_alive_q <= '0;
+      level_q <= '0;
+      pick_q <= 1'b0;
+      lfsr_q <= LFSR_SEED;
+      stash_write_q <= 1'b0;
+      stash_index_q <= '0;
+      stash_entry_q <= '0;
+    end else if (pipe.advance) begin
+      done_q <= 1'b0;
+      stash_write_q <= 1'b0;
+      port_req_q <= port_req_q & ~port_accept;
+
+      // Read return
+      for (int s = 0; s < 2; s++) begin
+        if (read_pending_q[s] && sub_rvalid[s]) begin
+          read_pending_q[s] <= 1'b0;
+          read_word_q[s] <= sub_rdata[s];
+        end
+        if (port_accept[{bank_q, 1'(s)}] && !sub_write_q[s]) read_pending_q[s] <= 1'b1;
+      end
+
+      unique case (state_q)
+        S_SWEEP: begin
+          if (all_accepted) begin
+            if (sub_addr_q[0] == INDEX_W'(BANK_BUCKETS - 1)) begin
+              sweep_busy_q <= 1'b0;
+              state_q <= S_IDLE;
+            end else begin
+              port_req_q <= '1;
+              sub_addr_q[0] <= sub_addr_q[0] + 1'b1;
+              sub_addr_q[1] <= sub_addr_q[1] + 1'b1;
+            end
+          end
+        end
+
+        S_IDLE: begin
+          found_q <= 1'b0;
+          full_q  <= 1'b0;
+          if (op.req) begin
+            opcode_q <= op.op;
+            bank_q <= op.bank;
+            key_q <= op.key;
+            nh_q <= op.nh;
+            state_q <= S_HASH;
+          end
+        end
+
+        S_HASH: begin
+          for (int s = 0; s < 2; s++) begin
+            path_index_q[s][0] <= home_index[s];
+            sub_addr_q[s] <= home_index[s];
+            sub_write_q[s] <= 1'b0;
+            port_req_q[{bank_q, 1'(s)}] <= 1'b1;
+          end
+          state_q <= S_PROBE;
+        end
+
+        S_PROBE: begin
+          if (!port_busy) begin
+            unique case (opcode_q)
+              op.BANK_FIND: begin
+                found_q <= home_hit != '0 || stash_hit;
+                done_q  <= 1'b1;
+                state_q <= S_DONE;
+              end
+
+              op.BANK_PLACE: begin
+                if (home_fill[0] != FILL_W'(BUCKET_WAYS) || home_fill[1] != FILL_W'(BUCKET_WAYS))
+                begin
+                  sub_write_q[place_sub] <= 1'b1;
+                  sub_addr_q[place_sub] <= path_index_q[place_sub][0];
+                  sub_wdata_q[place_sub] <= home_changed[place_sub];
+                  port_req_q[{bank_q, place_sub}] <= 1'b1;
+                  state_q <= S_FINISH;
+                end else begin
+                  level_q <= '0;
+                  walk_alive_q <= '1;
+                  state_q <= S_WALK;
+                end
+              end
+
+              op.BANK_REMOVE, op.BANK_MODIFY: begin
+                found_q <= home_hit != '0 || stash_hit;
+                if (home_hit != '0) begin
+                  sub_write_q[!home_hit[0]] <= 1'b1;
+                  sub_addr_q[!home_hit[0]] <= path_index_q[!home_hit[0]][0];
+                  sub_wdata_q[!home_hit[0]] <= home_changed[!home_hit[0]];
+                  port_req_q[{bank_q, !home_hit[0]}] <= 1'b1;
+                  state_q <= S_FINISH;
+                end else if (stash_hit) begin
+                  stash_write_q <= 1'b1;
+                  stash_index_q <= stash_hit_index_all[bank_q];
+                  stash_entry_q <= (opcode_q == op.BANK_REMOVE) ? '0 : new_entry;
+                  state_q <= S_FINISH;
+                end else begin
+                  done_q  <= 1'b1;
+                  state_q <= S_DONE;
+                end
+              end
+
+              default: ;
+            endcase
+          end
+        end
+
+        S_WALK: begin
+          if (!port_busy) begin
+            path_word_q[0][level_q] <= walk_word[0];
+            path_word_q[1][level_q] <= walk_word[1];
+            if (walk_room != '0) begin
+              pick_q <= !walk_room[0];
+              path_way_q[!walk_room[0]][level_q] <= walk_room_way[!walk_room[0]];
+              state_q <= S_EXECUTE;
+            end else if (level_q == LEVEL_W'(MAX_CUCKOO_MOVES) || walk_alive_next == '0) begin
+              state_q <= S_STASH;
+            end else begin
+              lfsr_q <= {lfsr_q[LFSR_W-2:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+              for (int w = 0; w < 2; w++) begin
+                path_way_q[w][level_q] <= victim_way[w];
+                path_index_q[w][level_q+1] <= next_index[w];
+                if (walk_alive_next[w]) begin
+                  sub_write_q[next_sub[w]] <= 1'b0;
+                  sub_addr_q[next_sub[w]] <= next_index[w];
+                  port_req_q[{bank_q, next_sub[w]}] <= 1'b1;
+                end
+              end
+              walk_alive_q <= walk_alive_next;
+              level_q <= level_q + 1'b1;
+            end
+          end
+        end
+
+        S_EXECUTE: begin
+          if (!port_busy) begin
+            sub_write_q[move_sub] <= 1'b1;
+            sub_addr_q[move_sub] <= path_index_q[pick_q][level_q];
+            sub_wdata_q[move_sub] <= move_word;
+            port_req_q[{bank_q, move_sub}] <= 1'b1;
+            if (level_q == '0) state_q <= S_FINISH;
+            else level_q <= level_q - 1'b1;
+          end
+        end
+
+        S_STASH: begin
+          if (stash_free) begin
+            stash_write_q <= 1'b1;
+            stash_index_q <= stash_free_index_all[bank_q];
+            stash_entry_q <= new_entry;
+            state_q <= S_FINISH;
+          end else begin
+            full_q  <= 1'b1;
+            done_q  <= 1'b1;
+            state_q <= S_DONE;
+          end
+        end
+
+        S_FINISH: begin
+          if (!port_busy) begin
+            done_q  <= 1'b1;
+            state_q <= S_DONE;
+          end
+        end
+
+        S_DONE: state_q <= S_IDLE;
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+endmodule
