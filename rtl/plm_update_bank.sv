@@ -41,9 +41,20 @@ module plm_update_bank
     S_DONE
   } state_e;
 
+  // Every bank's hash is a constant XOR tree and the bank selects one. Indexing
+  // the row table with the bank signal would build a ROM instead.
   function automatic logic [INDEX_W-1:0] bucket_index(logic [BANK_W-1:0] bank, logic sub,
                                                       logic [V4_KEY_W-1:0] key);
-    return INDEX_W'(v4_bank_hash(int'(bank), int'(sub), key));
+    logic [V4_BANKS-1:0][1:0][INDEX_W-1:0] hashes;
+    for (int unsigned b = 0; b < V4_BANKS; b++) begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        hashes[b][s] = '0;
+        for (int unsigned i = 0; i < V4_KEY_W; i++) begin
+          if (key[i]) hashes[b][s] = hashes[b][s] ^ INDEX_W'(H3_TABLE[(b*2+s)*V4_KEY_W+i]);
+        end
+      end
+    end
+    return hashes[bank][sub];
   endfunction
 
   state_e                                                     state_q;
