@@ -1,8 +1,8 @@
 // Block allocator for the PL1, PL2 and result RAMs. Each RAM has its own buddy
 // pool (plm_allocator_pool) that answers from registers and keeps its free
-// lists through the RAM's update slot. A freed block either goes straight to
-// its pool or waits in the hold-back queue, tagged with the lookup accept
-// count, until the resolver has retired every lookup counted there.
+// lists through the RAM's update slot. Every freed block passes through the
+// hold-back queue in arrival order, tagged with the lookup accept count, and
+// reaches its pool once the resolver has retired every lookup counted there.
 module plm_allocator
   import plm_pkg::*;
 #(
@@ -44,36 +44,36 @@ module plm_allocator
     logic [SEQ_W-1:0]     tag;
   } held_t;
 
-  held_t [HOLDBACK_DEPTH-1:0]                 held;
-  logic  [HOLDBACK_DEPTH-1:0]                 held_valid;
-  logic                                       held_full;
-  logic  [    HELD_IDX_W-1:0]                 held_free_index;
+  held_t [HOLDBACK_DEPTH-1:0]                held;
+  logic  [HOLDBACK_DEPTH-1:0]                held_valid;
+  logic                                      held_full;
+  logic  [    HELD_IDX_W-1:0]                held_head;
+  logic  [    HELD_IDX_W-1:0]                held_tail;
+  logic                                      oldest_ready;
 
-  logic                                       alloc_new;
-  logic                                       alloc_bad;
-  logic                                       bad_done;
-  logic                                       free_new;
-  logic                                       free_bad;
-  logic                                       free_accept;
-  logic                                       free_ack_q;
+  logic                                      alloc_new;
+  logic                                      alloc_bad;
+  logic                                      bad_done;
+  logic                                      free_new;
+  logic                                      free_bad;
+  logic                                      free_accept;
+  logic                                      free_ack_q;
 
-  logic  [         POOLS-1:0]                 pool_alloc_req;
-  logic  [         POOLS-1:0]                 pool_done;
-  logic  [         POOLS-1:0]                 pool_ok;
-  logic  [         POOLS-1:0][ RES_PTR_W-1:0] pool_addr;
-  logic  [         POOLS-1:0]                 pool_pending;
-  logic  [         POOLS-1:0]                 pool_rel_valid;
-  logic  [         POOLS-1:0]                 pool_rel_ready;
-  logic  [         POOLS-1:0][ RES_PTR_W-1:0] pool_rel_addr;
-  logic  [         POOLS-1:0][   CLASS_W-1:0] pool_rel_class;
-  logic  [         POOLS-1:0]                 pool_transfer;
-  logic  [         POOLS-1:0]                 immediate_wait;
-  logic  [         POOLS-1:0]                 pick_valid;
-  logic  [         POOLS-1:0][HELD_IDX_W-1:0] pick_index;
+  logic  [         POOLS-1:0]                pool_alloc_req;
+  logic  [         POOLS-1:0]                pool_done;
+  logic  [         POOLS-1:0]                pool_ok;
+  logic  [         POOLS-1:0][RES_PTR_W-1:0] pool_addr;
+  logic  [         POOLS-1:0]                pool_pending;
+  logic  [         POOLS-1:0]                pool_rel_valid;
+  logic  [         POOLS-1:0]                pool_rel_ready;
+  logic  [         POOLS-1:0][RES_PTR_W-1:0] pool_rel_addr;
+  logic  [         POOLS-1:0][  CLASS_W-1:0] pool_rel_class;
+  logic  [         POOLS-1:0]                pool_transfer;
+  logic  [         POOLS-1:0]                pool_settled;
 
-  logic  [    PL1_ADDR_W-1:0]                 pl1_alloc_addr;
-  logic  [    PL2_ADDR_W-1:0]                 pl2_alloc_addr;
-  logic  [ RESULT_ADDR_W-1:0]                 result_alloc_addr;
+  logic  [    PL1_ADDR_W-1:0]                pl1_alloc_addr;
+  logic  [    PL2_ADDR_W-1:0]                pl2_alloc_addr;
+  logic  [ RESULT_ADDR_W-1:0]                result_alloc_addr;
 
   function automatic logic class_fits(logic [1:0] ram, logic [CLASS_W-1:0] block_class);
     case (ram)
@@ -82,6 +82,10 @@ module plm_allocator
       POOL_RESULT: return block_class <= CLASS_W'(MAX_BUCKET_CLASS);
       default: return 1'b0;
     endcase
+  endfunction
+
+  function automatic logic [HELD_IDX_W-1:0] held_step(logic [HELD_IDX_W-1:0] index);
+    return (index == HELD_IDX_W'(HOLDBACK_DEPTH - 1)) ? '0 : index + HELD_IDX_W'(1);
   endfunction
 
   // Lookups up to the tag have left when the distance lies in the lower half
@@ -118,46 +122,36 @@ module plm_allocator
   // Hold-back queue
   always_comb begin
     for (int i = 0; i < HOLDBACK_DEPTH; i++) held_valid[i] = held[i].valid;
-    held_full = &held_valid;
-    held_free_index = '0;
-    for (int i = HOLDBACK_DEPTH - 1; i >= 0; i--) begin
-      if (!held_valid[i]) held_free_index = HELD_IDX_W'(i);
-    end
+    held_full = held[held_tail].valid;
+    oldest_ready = held[held_head].valid && held[held_head].reached;
 
     for (int p = 0; p < POOLS; p++) begin
       pool_pending[p] = 1'b0;
-      pick_valid[p]   = 1'b0;
-      pick_index[p]   = '0;
-      for (int i = HOLDBACK_DEPTH - 1; i >= 0; i--) begin
-        if (held[i].valid && held[i].ram == 2'(p)) begin
-          pool_pending[p] = 1'b1;
-          if (held[i].reached) begin
-            pick_valid[p] = 1'b1;
-            pick_index[p] = HELD_IDX_W'(i);
-          end
-        end
+      for (int i = 0; i < HOLDBACK_DEPTH; i++) begin
+        if (held[i].valid && held[i].ram == 2'(p)) pool_pending[p] = 1'b1;
       end
     end
   end
 
-  assign alloc.holdback_empty = !(|held_valid);
+  // An allocation's answer depends on the order in which blocks reach the
+  // pools, so we drain the queue oldest first, immediate frees included.
+  // holdback_empty also waits for every pool to finish its merges, list
+  // repairs and reserve refills, so the next allocation sees a state set only
+  // by the sequence of requests and never by lookup traffic.
+  assign alloc.holdback_empty = !(|held_valid) && (&pool_settled);
 
-  // Release into the pools, immediate frees first
+  // Release into the pools
   assign free_new = alloc.free_req && !free_ack_q;
   assign free_bad = !class_fits(alloc.free_ram, alloc.free_class);
+  assign free_accept = free_new && (free_bad || !held_full);
 
   always_comb begin
     for (int p = 0; p < POOLS; p++) begin
-      immediate_wait[p] = free_new && alloc.free_immediate && !free_bad && alloc.free_ram == 2'(p);
-      pool_rel_valid[p] = immediate_wait[p] || pick_valid[p];
-      pool_rel_addr[p]  = immediate_wait[p] ? alloc.free_addr : held[pick_index[p]].addr;
-      pool_rel_class[p] = immediate_wait[p] ? alloc.free_class : held[pick_index[p]].block_class;
+      pool_rel_valid[p] = oldest_ready && held[held_head].ram == 2'(p);
+      pool_rel_addr[p]  = held[held_head].addr;
+      pool_rel_class[p] = held[held_head].block_class;
       pool_transfer[p]  = pipe.advance && pool_rel_valid[p] && pool_rel_ready[p];
     end
-
-    if (free_bad) free_accept = free_new;
-    else if (alloc.free_immediate) free_accept = free_new && pool_rel_ready[alloc.free_ram];
-    else free_accept = free_new && !held_full;
   end
 
   assign alloc.free_ack = free_ack_q;
@@ -165,6 +159,8 @@ module plm_allocator
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
+      held_head <= '0;
+      held_tail <= '0;
       free_ack_q <= 1'b0;
       bad_done <= 1'b0;
     end else if (pipe.advance) begin
@@ -178,19 +174,21 @@ module plm_allocator
         end
       end
 
-      for (int p = 0; p < POOLS; p++) begin
-        if (pool_transfer[p] && !immediate_wait[p]) held[pick_index[p]].valid <= 1'b0;
+      if (|pool_transfer) begin
+        held[held_head].valid <= 1'b0;
+        held_head <= held_step(held_head);
       end
 
-      if (free_accept && !free_bad && !alloc.free_immediate) begin
-        held[held_free_index] <= '{
+      if (free_accept && !free_bad) begin
+        held[held_tail] <= '{
             valid: 1'b1,
-            reached: 1'b0,
+            reached: alloc.free_immediate,
             ram: alloc.free_ram,
             block_class: alloc.free_class,
             addr: alloc.free_addr,
             tag: pipe.accept_count
         };
+        held_tail <= held_step(held_tail);
       end
     end
   end
@@ -215,6 +213,7 @@ module plm_allocator
       .release_addr    (pool_rel_addr[POOL_PL1][PL1_ADDR_W-1:0]),
       .release_class   (1'b0),
       .holdback_pending(pool_pending[POOL_PL1]),
+      .settled         (pool_settled[POOL_PL1]),
       .port            (pl1_port)
   );
 
@@ -237,6 +236,7 @@ module plm_allocator
       .release_addr    (pool_rel_addr[POOL_PL2][PL2_ADDR_W-1:0]),
       .release_class   (pool_rel_class[POOL_PL2][PL2_CLASS_W-1:0]),
       .holdback_pending(pool_pending[POOL_PL2]),
+      .settled         (pool_settled[POOL_PL2]),
       .port            (pl2_port)
   );
 
@@ -259,6 +259,7 @@ module plm_allocator
       .release_addr    (pool_rel_addr[POOL_RESULT][RESULT_ADDR_W-1:0]),
       .release_class   (pool_rel_class[POOL_RESULT][RESULT_CLASS_W-1:0]),
       .holdback_pending(pool_pending[POOL_RESULT]),
+      .settled         (pool_settled[POOL_RESULT]),
       .port            (result_port)
   );
 

@@ -31,6 +31,7 @@ module plm_allocator_pool
     input  logic [ADDR_W-1:0] release_addr,
     input  logic [CIDX_W-1:0] release_class,
     input  logic              holdback_pending,
+    output logic              settled,
 
     plm_mem_if.master port
 );
@@ -153,6 +154,9 @@ module plm_allocator_pool
 
   assign release_ready = !rel_active;
   assign pending = holdback_pending || rel_active;
+
+  // Nothing left to merge, push, repair, mark or refill
+  assign settled = state == S_IDLE && !mark_busy && !rel_active && !refill_go;
 
   // An empty reserve is refilled whenever memory for it is at hand. The largest
   // class goes first, because a small refill could split the only block that

@@ -12,14 +12,25 @@ module tb_allocator;
   localparam int DEPTHS[POOLS] = '{PL1_DEPTH, PL2_DEPTH, RESULT_DEPTH};
   localparam int TOP_CLASS[POOLS] = '{0, MAX_ARRAY_CLASS, MAX_BUCKET_CLASS};
   localparam int TIMEOUT = 200000;
+  localparam int REPLAY_STEPS = 3000;
 
   typedef enum int {
     PH_RANDOM,
     PH_DRAIN,
     PH_SETTLE,
     PH_RECLAIM,
-    PH_DONE
+    PH_DONE,
+    PH_REPLAY
   } phase_e;
+
+  typedef struct {
+    bit is_alloc;
+    int ram;
+    int block_class;
+    bit reserve;
+    int pick;
+    bit immediate;
+  } step_t;
 
   typedef enum int {
     U_FREE,
@@ -513,7 +524,7 @@ module tb_allocator;
 
       // New traffic mix
       knob_timer++;
-      if (knob_timer >= 3000) begin
+      if (knob_timer >= 3000 && test_phase != PH_REPLAY) begin
         knob_timer = 0;
         ready_pct = ($urandom_range(2) == 0) ? 60 : ($urandom_range(1) == 0) ? 90 : 100;
         lookup_pct = $urandom_range(3) * 33;
@@ -524,6 +535,131 @@ module tb_allocator;
       end
     end
   end
+
+  // Replay of one fixed alloc/free script, run once with retirement delayed
+  // and once with it immediate. Every allocation waits for holdback_empty like
+  // the update engine, so both runs must hand out the same addresses.
+  step_t replay_script[$];
+  int replay_result[2][$];
+
+  // Slightly fewer frees than allocations, so the pools fill up and run out
+  task automatic make_replay_script();
+    step_t step;
+    int frees;
+    int roll;
+    replay_script.delete();
+    for (int i = 0; i < REPLAY_STEPS; i++) begin
+      step.is_alloc = 1'b1;
+      step.ram = $urandom_range(POOLS - 1);
+      step.block_class = random_class(step.ram);
+      step.reserve = $urandom_range(9) == 0;
+      step.pick = 0;
+      step.immediate = 1'b0;
+      replay_script.push_back(step);
+      roll  = $urandom_range(9);
+      frees = (roll < 3) ? 0 : (roll < 8) ? 1 : 2;
+      repeat (frees) begin
+        step.is_alloc = 1'b0;
+        step.pick = int'($urandom_range(32'h7fff_ffff));
+        step.immediate = $urandom_range(4) == 0;
+        replay_script.push_back(step);
+      end
+    end
+  endtask
+
+  task automatic wait_advance();
+    @(posedge clk);
+    while (!pipe.advance) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run_replay(int run, bit delayed);
+    int live_block_addr [$];
+    int live_block_ram  [$];
+    int live_block_class[$];
+    int waited;
+    lookup_pct = delayed ? 100 : 0;
+    ready_pct  = delayed ? 90 : 100;
+    replay_result[run].delete();
+    reset_dut();
+
+    foreach (replay_script[i]) begin
+      step_t step;
+      step   = replay_script[i];
+      waited = 0;
+      if (step.is_alloc) begin
+        do begin
+          wait_advance();
+          waited++;
+        end while (!alloc.holdback_empty && waited < TIMEOUT);
+        alloc.alloc_req <= 1'b1;
+        alloc.alloc_reserve <= step.reserve;
+        alloc.alloc_ram <= 2'(step.ram);
+        alloc.alloc_class <= CLASS_W'(step.block_class);
+        do begin
+          wait_advance();
+          waited++;
+        end while (!alloc.alloc_done && waited < TIMEOUT);
+        alloc.alloc_req <= 1'b0;
+        if (waited >= TIMEOUT) $fatal(1, "replay allocation never answered");
+        if (alloc.alloc_ok) begin
+          replay_result[run].push_back(int'(alloc.alloc_addr));
+          live_block_addr.push_back(int'(alloc.alloc_addr));
+          live_block_ram.push_back(step.ram);
+          live_block_class.push_back(step.block_class);
+        end else begin
+          replay_result[run].push_back(-1);
+        end
+        wait_advance();
+      end else if (live_block_addr.size() > 0) begin
+        int pick;
+        pick = step.pick % live_block_addr.size();
+        alloc.free_req <= 1'b1;
+        alloc.free_immediate <= step.immediate;
+        alloc.free_ram <= 2'(live_block_ram[pick]);
+        alloc.free_class <= CLASS_W'(live_block_class[pick]);
+        alloc.free_addr <= RES_PTR_W'(live_block_addr[pick]);
+        do begin
+          wait_advance();
+          waited++;
+        end while (!alloc.free_ack && waited < TIMEOUT);
+        alloc.free_req <= 1'b0;
+        if (waited >= TIMEOUT) $fatal(1, "replay free never acknowledged");
+        wait_advance();
+        live_block_addr.delete(pick);
+        live_block_ram.delete(pick);
+        live_block_class.delete(pick);
+      end
+    end
+    wait_advance();
+  endtask
+
+  task automatic check_replay();
+    int no_space;
+    no_space = 0;
+    if (replay_result[1].size() != replay_result[0].size()) begin
+      fail("replay runs made different numbers of allocations");
+    end
+    foreach (replay_result[0][i]) if (replay_result[0][i] < 0) no_space++;
+    foreach (replay_result[0][i]) begin
+      if (i < replay_result[1].size() && replay_result[1][i] != replay_result[0][i]) begin
+        fail($sformatf(
+             "replay allocation %0d: %0d with lookups, %0d without",
+             i,
+             replay_result[0][i],
+             replay_result[1][i]
+             ));
+        break;
+      end
+    end
+    $display("replay: %0d allocations, %0d no space", replay_result[0].size(), no_space);
+  endtask
 
   initial begin
     for (int k = 0; k < POOLS; k++) begin
@@ -557,6 +693,14 @@ module tb_allocator;
 
     wait (test_phase == PH_DONE);
     repeat (10) @(posedge clk);
+
+    // Replay from reset, with the random test's blocks forgotten
+    test_phase = PH_REPLAY;
+    live_count = 0;
+    make_replay_script();
+    run_replay(0, 1'b1);
+    run_replay(1, 1'b0);
+    check_replay();
 
     for (int k = 0; k < POOLS; k++) begin
       $display(

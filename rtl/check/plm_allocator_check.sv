@@ -33,6 +33,7 @@ module plm_allocator_check
     input logic                                     free_accept,
     input logic [HOLDBACK_DEPTH-1:0]                held_valid,
     input logic [         POOLS-1:0]                pool_transfer,
+    input logic [         POOLS-1:0]                pool_settled,
     input logic [         POOLS-1:0][RES_PTR_W-1:0] pool_rel_addr,
     input logic [         POOLS-1:0][  CLASS_W-1:0] pool_rel_class,
     input logic [         POOLS-1:0][  RES_PTR_W:0] high_water,
@@ -80,9 +81,11 @@ module plm_allocator_check
 
   // Hold-back queue bounds
   a_holdback_empty :
-  assert property (holdback_empty == (held_valid == '0));
+  assert property (holdback_empty == (held_valid == '0 && &pool_settled));
   a_holdback_full :
-  assert property (free_accept && !free_immediate |-> !(&held_valid));
+  assert property (free_accept |-> !(&held_valid));
+  a_one_release :
+  assert property ($onehot0(pool_transfer));
 
   // The retire window relies on at most 17 lookups in flight
   a_in_flight :
@@ -158,11 +161,8 @@ module plm_allocator_check
           if (pool_transfer[p]) begin
             automatic int base = int'(pool_rel_addr[p]);
             automatic int size = 1 << pool_rel_class[p];
-            automatic
-            bit
-            direct = free_accept && free_immediate && free_ram == 2'(p) && int'(free_addr) == base;
             a_release_freed :
-            assert (freed[p][base] || direct)
+            assert (freed[p][base])
             else $error("pool %0d: release of %0h that was not freed", p, base);
             a_release_early :
             assert (!held[p][base] || reached[p][base])
@@ -173,7 +173,7 @@ module plm_allocator_check
           end
         end
 
-        // Accepted free, an immediate one enters its pool in the same cycle
+        // Accepted free
         if (free_accept && free_ram != 2'd3) begin
           automatic int base = int'(free_addr);
           automatic int size = 1 << free_class;
@@ -182,8 +182,8 @@ module plm_allocator_check
             assert (owned[free_ram][u] && !freed[free_ram][base])
             else $error("pool %0d: free of %0h, unit %0h not allocated", free_ram, base, u);
           end
+          freed[free_ram][base] <= 1'b1;
           if (!free_immediate) begin
-            freed[free_ram][base] <= 1'b1;
             held[free_ram][base] <= 1'b1;
             reached[free_ram][base] <= 1'b0;
             tag[free_ram][base] <= accept_count;
@@ -238,6 +238,7 @@ bind plm_allocator plm_allocator_check #(
     .free_accept(free_accept),
     .held_valid(held_valid),
     .pool_transfer(pool_transfer),
+    .pool_settled(pool_settled),
     .pool_rel_addr(pool_rel_addr),
     .pool_rel_class(pool_rel_class),
     .high_water({
