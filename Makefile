@@ -19,17 +19,19 @@ ci: lint elab test
 lint: lint-verilator lint-slang
 
 # Waivers: slang case-redundant-default, because our unique case statements
-# keep a default arm that returns an illegal state to idle. Verilator
+# keep a default arm that returns an illegal state to idle. slang
+# useless-cast, because width casts on parameter-sized fields are needed in
+# the small test builds and only coincide in the full-size one. Verilator
 # UNUSEDPARAM, because package constants are shared by every unit, so a unit that does not
 # use one must not warn. Every other waiver is inline next to its line.
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) \
 	  -f $(RTL_F) -f $(MODELS_F) $(CHECKS)
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) -DPLM_MACROS \
-	  -f $(RTL_F) -f $(MODELS_F)
+	  -f $(RTL_F) -f $(MODELS_F) $(CHECKS)
 
 lint-slang:
-	$(SLANG) --top $(TOP) -Wextra -Wno-case-redundant-default \
+	$(SLANG) --top $(TOP) -Wextra -Wno-case-redundant-default -Wno-useless-cast \
 	  -Werror -f $(RTL_F) -f $(MODELS_F) $(CHECKS)
 
 # Whole design in Yosys: no latch, no combinational loop, no undriven or
@@ -46,5 +48,29 @@ include dv/dv.mk
 -include dv/unit/*.mk
 -include model/model.mk
 
+# Unit testbenches run with the top-level tests
+test: unit_allocator
+
 clean:
 	rm -rf $(BUILD)
+
+# Full-size synthesis in the OpenROAD flow, then slow-corner timing after
+# pre-placement buffering. Outside CI: it takes about 15 minutes.
+SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/plm_v4/base
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_WORK)
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  PLM_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$$(nproc) synth
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=$(SYNTH_RESULTS) PLM_ROOT=$(CURDIR) \
+	  openroad -no_splash -exit syn/repair_timing.tcl > $(SYNTH_WORK)/timing.rpt 2>&1
+	@grep -A2 "Number of cells\|  cells$$" $(SYNTH_WORK)/reports/asap7/plm_v4/base/synth_stat.txt | head -3
+	@echo "macros per RAM:"
+	@grep -E '^\s*fakeram7_2048x39 ' $(SYNTH_RESULTS)/1_2_yosys.v | \
+	  sed -E 's/^\s*fakeram7_2048x39\s+\\?//; s/\.g_macros.*//' | \
+	  sed -E 's/\.g_[a-z_]+\[[0-9]+\]\.u_(bank|ram)/.u_\1/' | sort | uniq -c | sort -rn
+	@grep -E "^worst slack max|^tns max" $(SYNTH_WORK)/timing.rpt
+	@awk '/^worst slack max/ { found = 1; if ($$4 < 0) exit 1 } END { if (!found) exit 1 }' \
+	  $(SYNTH_WORK)/timing.rpt

@@ -221,7 +221,8 @@ one cycle, so the unit never reads the segment.
   shorter prefix that covers the range, or marks them invalid.
 
 A run writes only the prefix RAM, one entry per slot, and skips entries that
-need no write. Part-one roots are written only to the root RAM, so a run never
+need no write. The stored-length RAM holds four entries per word, so a run
+scans four entries in every advancing cycle. Part-one roots are written only to the root RAM, so a run never
 overwrites a root pointer.
 
 Trie and bank changes
@@ -263,8 +264,15 @@ through the hold-back queue.
 
 A cuckoo move first writes the moved entry into its other bucket and then
 overwrites its old place, so a lookup finds it in one of the two at every
-moment. The engine plans the whole move path with reads before it writes
-anything, and an insert that needs more than four moves goes to the stash.
+moment. The bank unit plans the whole move path with reads before it writes
+anything. It runs two walks at once, one starting in each sub-table, and they
+read opposite sub-tables so both fit in one slot. The victim way comes from
+an LFSR that steps only with walk steps, so the outcome depends only on the
+command sequence. An insert that needs more than four moves goes to the
+stash. The two writes of a move and the filling of a new block before its
+publish are the orderings that matter. The protocol model shows that the
+bank entry and the hash bit may be written in either order, because the bit
+only enables the probe and entries match exactly.
 
 A command checks existence, bank space and allocation before its first
 visible write. When it fails, blocks it already allocated are freed at once,
@@ -277,6 +285,49 @@ Only one command is visible at a time. When a command completes, the engine
 records the sequence count of lookups accepted so far. The first visible write
 of the next command waits until the resolver has retired all of those
 lookups. Reads and private work of the next command go on during the wait.
+
+An update write sits in the engine's port register until the RAM's next slot
+takes it, up to four advancing cycles later, and a lookup accepted in that gap
+still reads the old word. So the engine keeps at most one access outstanding,
+and a command completes only after the slot that takes its last visible write.
+In the same way a block unlinked by a publish is freed only after the slot
+that takes the publish. The pipeline model in doc/protocol.rst found both
+rules.
+
+Worst cases measured in the engine's own testbench, with a place of 20 slots,
+a find of 2, a remove of 3, an allocation of 2 and a free of 1, are below. The
+budget above /16 is 96 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Slots
+   * - long delete, last prefix under its position, node with 60 entries
+     - 82
+   * - trie insert into a PL1 node whose bucket goes from 59 to 60 entries
+     - 73
+   * - trie delete, 60 to 59 entries
+     - 73
+   * - long insert with the hash bit clear, 60th entry of the node
+     - 73
+   * - long delete emptying a child of a 16-node array
+     - 52
+   * - long insert creating a PL2 dummy child in a 15-node array
+     - 47
+   * - 16-child array copy, insert and delete
+     - 46 and 45
+   * - long insert creating PL1 and PL2 dummy nodes
+     - 34
+   * - long insert with the hash bit set
+     - 31
+   * - long delete cascading to the root entry
+     - 22
+   * - trie insert and delete cascading to the root entry
+     - 16 and 14
+
+An expansion run takes at most 2^(16-L) + 2 slots. A bank place takes 3
+slots, plus 2 for every cuckoo move.
 
 Allocator
 ---------
@@ -291,12 +342,33 @@ block sits in a private RAM of the allocator. List links are read and written
 through the slot port of the RAM they live in, and the update engine has
 priority on that port.
 
+Fresh memory is taken at the high-water pointer one block of the largest
+class at a time (one PL1 node, 16 PL2 nodes or 32 result words) and split, so
+it is always aligned and every buddy lies below the high-water pointer. The
+first word of a free block holds {next valid, next, prev}. The head of every
+class and the head's successor are kept in registers, so an allocation needs
+no RAM access before it is answered, and the list repair follows in later
+slots. The private state packs the {free, class} of eight smallest blocks
+into each word. PL1 has no private state, because its blocks never split or
+merge.
+
 A freed block enters the hold-back queue tagged with the lookup sequence count
 at the time of the free request, which comes after the unlinking write. The
-block is released to its free list once the resolver has retired every lookup
-counted there. A full hold-back queue stalls the engine and never drops a
-block. An allocation that finds no block waits for the hold-back queue to
-drain before it fails.
+queue is a ring released strictly oldest first, once the resolver has retired
+every lookup counted in the tag. Blocks freed at once (those no lookup has
+reached) pass through the same queue already marked as retired, so blocks
+reach their free lists in the order they were freed. A full hold-back queue
+stalls the engine and never drops a block. The allocator reports
+``holdback_empty`` only when the queue is empty and every pool has finished
+its releases, merges and reserve refills. The engine waits for it before each
+allocation, so the allocator's answers depend only on the command sequence
+and never on lookup traffic.
+
+Each pool keeps one reserve block per class for deletes. An allocation for a
+delete tries the free lists first and then the reserve. Empty reserves are
+refilled before ordinary allocations are served, largest class first. An
+allocation that finds no block waits for the hold-back queue to drain before
+it fails, and a delete never fails.
 
 Reset and initialization
 ------------------------
