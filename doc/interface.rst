@@ -116,6 +116,20 @@ Ports
      - out
      - 8 x 5
      - entries in use in the stash of each long bank, bank b for /(25 + b)
+   * - pool_high_water
+     - out
+     - 3 x 21
+     - high-water pointer of the PL1, PL2 and result allocators (index 0, 1
+       and 2)
+   * - pool_words_used
+     - out
+     - 3 x 21
+     - smallest blocks allocated in the PL1, PL2 and result RAMs (index 0, 1
+       and 2)
+   * - bank_entries
+     - out
+     - 8 x 17
+     - valid entries in the buckets of each long bank, bank b for /(25 + b)
 
 All streams use valid and ready. A transfer happens in a cycle where both are
 high. A source keeps valid and its data stable until the transfer.
@@ -223,5 +237,27 @@ commands, or part of one.
 Occupancy
 ---------
 
-``stash_used`` counts the valid stash entries of each long bank. It changes
-only while a command runs.
+The occupancy ports report how full the table RAMs are. Every one of them is
+reset to zero and changes only in advancing cycles.
+
+``stash_used`` counts the valid stash entries of each long bank, and
+``bank_entries`` counts the valid entries in the two bucket sub-tables of each
+bank, so the prefixes of bank b number ``bank_entries[b] + stash_used[b]``. A
+bank count goes up by one when an insert writes its new entry into a bucket
+and down by one when a delete clears a bucket entry. Cuckoo moves leave it
+unchanged. Both counts change only while a command runs.
+
+``pool_words_used`` counts the allocated words of the PL1, PL2 and result
+RAMs, in units of one node or one result word. It goes up by the block size
+when a block is allocated and down when a freed block has passed the hold-back
+queue and reached its allocator, so blocks waiting in the queue still count.
+The reserve blocks that every allocator keeps for deletes also count as
+allocated, so the count is not zero on an empty table. It starts at 1 for PL1,
+31 for PL2 and 63 for the result RAM as soon as the reserves have been filled
+after reset. The count follows an allocation or a release one advancing cycle
+later.
+
+``pool_high_water`` is the high-water pointer of each allocator. Fresh memory
+is taken at this pointer in whole chunks (one PL1 node, 16 PL2 nodes or 32
+result words), so the pointer only grows and ``pool_words_used`` never
+exceeds it.

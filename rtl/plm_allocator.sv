@@ -19,7 +19,10 @@ module plm_allocator
 
     plm_mem_if.master pl1_port,
     plm_mem_if.master pl2_port,
-    plm_mem_if.master result_port
+    plm_mem_if.master result_port,
+
+    output logic [2:0][RES_PTR_W:0] high_water,
+    output logic [2:0][RES_PTR_W:0] words_used
 );
 
   localparam int unsigned POOLS = 3;
@@ -75,6 +78,13 @@ module plm_allocator
   logic  [    PL2_ADDR_W-1:0]                pl2_alloc_addr;
   logic  [ RESULT_ADDR_W-1:0]                result_alloc_addr;
 
+  logic  [      PL1_ADDR_W:0]                pl1_high_water;
+  logic  [      PL2_ADDR_W:0]                pl2_high_water;
+  logic  [   RESULT_ADDR_W:0]                result_high_water;
+  logic  [      PL1_ADDR_W:0]                pl1_words_used;
+  logic  [      PL2_ADDR_W:0]                pl2_words_used;
+  logic  [   RESULT_ADDR_W:0]                result_words_used;
+
   function automatic logic class_fits(logic [1:0] ram, logic [CLASS_W-1:0] block_class);
     case (ram)
       POOL_PL1: return block_class == '0;
@@ -108,6 +118,14 @@ module plm_allocator
   assign pool_addr[POOL_PL1] = RES_PTR_W'(pl1_alloc_addr);
   assign pool_addr[POOL_PL2] = RES_PTR_W'(pl2_alloc_addr);
   assign pool_addr[POOL_RESULT] = RES_PTR_W'(result_alloc_addr);
+
+  // Occupancy
+  assign high_water[POOL_PL1] = (RES_PTR_W + 1)'(pl1_high_water);
+  assign high_water[POOL_PL2] = (RES_PTR_W + 1)'(pl2_high_water);
+  assign high_water[POOL_RESULT] = (RES_PTR_W + 1)'(result_high_water);
+  assign words_used[POOL_PL1] = (RES_PTR_W + 1)'(pl1_words_used);
+  assign words_used[POOL_PL2] = (RES_PTR_W + 1)'(pl2_words_used);
+  assign words_used[POOL_RESULT] = (RES_PTR_W + 1)'(result_words_used);
 
   assign alloc.alloc_done = (|pool_done) || bad_done;
   assign alloc.alloc_ok = |(pool_done & pool_ok);
@@ -214,6 +232,8 @@ module plm_allocator
       .release_class   (1'b0),
       .holdback_pending(pool_pending[POOL_PL1]),
       .settled         (pool_settled[POOL_PL1]),
+      .high_water      (pl1_high_water),
+      .words_used      (pl1_words_used),
       .port            (pl1_port)
   );
 
@@ -237,6 +257,8 @@ module plm_allocator
       .release_class   (pool_rel_class[POOL_PL2][PL2_CLASS_W-1:0]),
       .holdback_pending(pool_pending[POOL_PL2]),
       .settled         (pool_settled[POOL_PL2]),
+      .high_water      (pl2_high_water),
+      .words_used      (pl2_words_used),
       .port            (pl2_port)
   );
 
@@ -260,6 +282,8 @@ module plm_allocator
       .release_class   (pool_rel_class[POOL_RESULT][RESULT_CLASS_W-1:0]),
       .holdback_pending(pool_pending[POOL_RESULT]),
       .settled         (pool_settled[POOL_RESULT]),
+      .high_water      (result_high_water),
+      .words_used      (result_words_used),
       .port            (result_port)
   );
 

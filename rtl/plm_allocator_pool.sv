@@ -33,6 +33,9 @@ module plm_allocator_pool
     input  logic              holdback_pending,
     output logic              settled,
 
+    output logic [ADDR_W:0] high_water,
+    output logic [ADDR_W:0] words_used,
+
     plm_mem_if.master port
 );
 
@@ -82,7 +85,6 @@ module plm_allocator_pool
   end
 
   state_e                           state;
-  logic   [   HW_W-1:0]             high_water;
 
   // Free lists
   logic   [CLASSES-1:0]             head_valid;
@@ -140,6 +142,10 @@ module plm_allocator_pool
   // Free state bookkeeping
   logic                             mark_busy;
   logic                             buddy_free;
+
+  // Occupancy
+  logic   [MAX_CLASS:0]             taken_words;
+  logic   [MAX_CLASS:0]             returned_words;
 
   assign port.req = mem_req;
   assign port.write = mem_write;
@@ -226,8 +232,18 @@ module plm_allocator_pool
       mem_addr <= '0;
       mem_link <= '0;
       read_wait <= 1'b0;
+      taken_words <= '0;
+      returned_words <= '0;
+      words_used <= '0;
     end else if (advance) begin
       alloc_done <= 1'b0;
+
+      // Reserve refills count as taken like allocations, and a freed block
+      // counts as returned only when it reaches the pool. The count is applied
+      // one advance later to keep the add off the allocation path.
+      taken_words <= (idle_take && (found || fresh_ok)) ? (MAX_CLASS + 1)'(1) << want_class : '0;
+      returned_words <= (release_valid && !rel_active) ? (MAX_CLASS + 1)'(1) << release_class : '0;
+      words_used <= words_used + HW_W'(taken_words) - HW_W'(returned_words);
 
       // Slot port bookkeeping
       if (mem_taken) begin

@@ -11,35 +11,44 @@ module plm_core
     parameter int unsigned PL2_DEPTH = 180224,
     parameter int unsigned RESULT_DEPTH = 458752,
     parameter int unsigned BANK_BUCKETS = 1024,
-    parameter int unsigned HOLDBACK_DEPTH = 16
+    parameter int unsigned HOLDBACK_DEPTH = 16,
+    localparam int unsigned BANK_ENTRIES_W = 17
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  req_valid,
-    output logic                                  req_ready,
-    input  logic [KEY_W-1:0]                      req_key,
-    input  logic                                  req_family,
-    input  logic [TAG_W-1:0]                      req_tag,
-    output logic                                  resp_valid,
-    input  logic                                  resp_ready,
-    output logic [TAG_W-1:0]                      resp_tag,
-    output logic                                  resp_hit,
-    output logic [NH_W-1:0]                       resp_nh,
-    output logic [LEN_W-1:0]                      resp_len,
-    input  logic                                  cmd_valid,
-    output logic                                  cmd_ready,
-    input  cmd_t                                  cmd,
-    output logic                                  cpl_valid,
-    input  logic                                  cpl_ready,
-    output cpl_t                                  cpl,
-    output logic                                  init_busy,
-    output logic [V4_BANKS-1:0][STASH_IDX_W:0]    stash_used
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    req_valid,
+    output logic                                    req_ready,
+    input  logic [   KEY_W-1:0]                     req_key,
+    input  logic                                    req_family,
+    input  logic [   TAG_W-1:0]                     req_tag,
+    output logic                                    resp_valid,
+    input  logic                                    resp_ready,
+    output logic [   TAG_W-1:0]                     resp_tag,
+    output logic                                    resp_hit,
+    output logic [    NH_W-1:0]                     resp_nh,
+    output logic [   LEN_W-1:0]                     resp_len,
+    input  logic                                    cmd_valid,
+    output logic                                    cmd_ready,
+    input  cmd_t                                    cmd,
+    output logic                                    cpl_valid,
+    input  logic                                    cpl_ready,
+    output cpl_t                                    cpl,
+    output logic                                    init_busy,
+    output logic [V4_BANKS-1:0][     STASH_IDX_W:0] stash_used,
+    output logic [         2:0][       RES_PTR_W:0] pool_high_water,
+    output logic [         2:0][       RES_PTR_W:0] pool_words_used,
+    output logic [V4_BANKS-1:0][BANK_ENTRIES_W-1:0] bank_entries
 );
 
   localparam int unsigned PL1_ADDR_W = $clog2(PL1_DEPTH);
   localparam int unsigned PL2_ADDR_W = $clog2(PL2_DEPTH);
   localparam int unsigned RESULT_ADDR_W = $clog2(RESULT_DEPTH);
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_BUCKETS);
+  localparam int unsigned BANK_COUNT_W = $clog2(2 * BUCKET_WAYS * BANK_BUCKETS + 1);
+
+  if (BANK_COUNT_W > BANK_ENTRIES_W) begin : g_bad_banks
+    $error("plm_core: bank_entries is too narrow for BANK_BUCKETS");
+  end
 
   // Pipeline control and records
   plm_pipe_if pipe ();
@@ -71,6 +80,7 @@ module plm_core
   plm_bank_op_if bank_op ();
   logic short_sweep_busy;
   logic bank_sweep_busy;
+  logic [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
 
   // Lookup pipeline
   plm_frontend u_frontend (
@@ -181,13 +191,14 @@ module plm_core
   plm_update_bank #(
       .BANK_BUCKETS(BANK_BUCKETS)
   ) u_update_bank (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pipe      (pipe),
-      .op        (bank_op),
-      .bank_port (bank_mem),
-      .stash     (stash),
-      .sweep_busy(bank_sweep_busy)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pipe        (pipe),
+      .op          (bank_op),
+      .bank_port   (bank_mem),
+      .stash       (stash),
+      .sweep_busy  (bank_sweep_busy),
+      .bank_entries(bank_count)
   );
 
   plm_allocator #(
@@ -202,7 +213,9 @@ module plm_core
       .alloc      (alloc),
       .pl1_port   (pl1_alloc),
       .pl2_port   (pl2_alloc),
-      .result_port(result_alloc)
+      .result_port(result_alloc),
+      .high_water (pool_high_water),
+      .words_used (pool_words_used)
   );
 
   // Engine first on the node and result RAMs
@@ -235,6 +248,10 @@ module plm_core
 
   for (genvar b = 0; b < V4_BANKS; b++) begin : g_stash_used
     assign stash_used[b] = stash[b].used;
+  end
+
+  for (genvar b = 0; b < V4_BANKS; b++) begin : g_bank_entries
+    assign bank_entries[b] = BANK_ENTRIES_W'(bank_count[b]);
   end
 
 endmodule

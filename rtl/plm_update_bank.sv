@@ -8,15 +8,17 @@
 module plm_update_bank
   import plm_pkg::*;
 #(
-    parameter int unsigned BANK_BUCKETS = 1024
+    parameter  int unsigned BANK_BUCKETS = 1024,
+    localparam int unsigned BANK_COUNT_W = $clog2(2 * BUCKET_WAYS * BANK_BUCKETS + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-           plm_pipe_if.stage   pipe,
-           plm_bank_op_if.unit op,
-           plm_mem_if.master   bank_port [2*V4_BANKS],
-           plm_stash_if.master stash     [  V4_BANKS],
-    output logic               sweep_busy
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+           plm_pipe_if.stage                                    pipe,
+           plm_bank_op_if.unit                                  op,
+           plm_mem_if.master                                    bank_port   [2*V4_BANKS],
+           plm_stash_if.master                                  stash       [  V4_BANKS],
+    output logic                                                sweep_busy,
+    output logic               [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_entries
 );
 
   localparam int unsigned PORTS = 2 * V4_BANKS;
@@ -143,6 +145,10 @@ module plm_update_bank
   assign op.found = found_q;
   assign op.full = full_q;
 
+  // Valid bucket entries of every bank
+  logic [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_entries_q;
+  assign bank_entries = bank_entries_q;
+
   v4_entry_t new_entry;
   assign new_entry = '{valid: 1'b1, key: key_q, nh: nh_q};
 
@@ -252,6 +258,7 @@ module plm_update_bank
       done_q <= 1'b0;
       found_q <= 1'b0;
       full_q <= 1'b0;
+      bank_entries_q <= '0;
       port_req_q <= '1;
       sub_write_q <= '1;
       sub_addr_q <= '0;
@@ -330,6 +337,7 @@ module plm_update_bank
                   sub_addr_q[place_sub] <= path_index_q[place_sub][0];
                   sub_wdata_q[place_sub] <= home_changed[place_sub];
                   port_req_q[{bank_q, place_sub}] <= 1'b1;
+                  bank_entries_q[bank_q] <= bank_entries_q[bank_q] + 1'b1;
                   state_q <= S_FINISH;
                 end else begin
                   level_q <= '0;
@@ -345,6 +353,9 @@ module plm_update_bank
                   sub_addr_q[!home_hit[0]] <= path_index_q[!home_hit[0]][0];
                   sub_wdata_q[!home_hit[0]] <= home_changed[!home_hit[0]];
                   port_req_q[{bank_q, !home_hit[0]}] <= 1'b1;
+                  if (opcode_q == op.BANK_REMOVE) begin
+                    bank_entries_q[bank_q] <= bank_entries_q[bank_q] - 1'b1;
+                  end
                   state_q <= S_FINISH;
                 end else if (stash_hit) begin
                   stash_write_q <= 1'b1;
@@ -395,8 +406,14 @@ module plm_update_bank
             sub_addr_q[move_sub] <= path_index_q[pick_q][level_q];
             sub_wdata_q[move_sub] <= move_word;
             port_req_q[{bank_q, move_sub}] <= 1'b1;
-            if (level_q == '0) state_q <= S_FINISH;
-            else level_q <= level_q - 1'b1;
+
+            // The last write of a walk places the new entry in its home bucket
+            if (level_q == '0) begin
+              bank_entries_q[bank_q] <= bank_entries_q[bank_q] + 1'b1;
+              state_q <= S_FINISH;
+            end else begin
+              level_q <= level_q - 1'b1;
+            end
           end
         end
 

@@ -13,6 +13,7 @@ module tb_allocator;
   localparam int TOP_CLASS[POOLS] = '{0, MAX_ARRAY_CLASS, MAX_BUCKET_CLASS};
   localparam int TIMEOUT = 200000;
   localparam int REPLAY_STEPS = 3000;
+  localparam int QUIET_ADVANCES = 4;
 
   typedef enum int {
     PH_RANDOM,
@@ -20,7 +21,8 @@ module tb_allocator;
     PH_SETTLE,
     PH_RECLAIM,
     PH_DONE,
-    PH_REPLAY
+    PH_REPLAY,
+    PH_QUIET
   } phase_e;
 
   typedef struct {
@@ -58,6 +60,9 @@ module tb_allocator;
       .DATA_W(RESULT_W)
   ) result_port ();
 
+  logic [POOLS-1:0][RES_PTR_W:0] high_water;
+  logic [POOLS-1:0][RES_PTR_W:0] words_used;
+
   plm_allocator #(
       .PL1_DEPTH     (PL1_DEPTH),
       .PL2_DEPTH     (PL2_DEPTH),
@@ -70,7 +75,9 @@ module tb_allocator;
       .alloc      (alloc),
       .pl1_port   (pl1_port),
       .pl2_port   (pl2_port),
-      .result_port(result_port)
+      .result_port(result_port),
+      .high_water (high_water),
+      .words_used (words_used)
   );
 
   // Traffic knobs, changed every few thousand cycles
@@ -193,6 +200,9 @@ module tb_allocator;
 
   // Engine side channels
   phase_e test_phase = PH_RANDOM;
+  phase_e after_quiet = PH_RANDOM;
+  int quiet = 0;
+  int words_checks = 0;
   logic alloc_busy = 1'b0;
   logic free_busy = 1'b0;
   logic replace_busy = 1'b0;
@@ -279,6 +289,57 @@ module tb_allocator;
   task automatic fail(string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycles, message);
+  endtask
+
+  function automatic int reserve_words(int ram);
+    int words;
+    words = 0;
+    case (ram)
+      0: if (u_dut.u_pl1.reserve_valid[0]) words = 1;
+      1: begin
+        for (int j = 0; j <= MAX_ARRAY_CLASS; j++) begin
+          if (u_dut.u_pl2.reserve_valid[j]) words += block_size(j);
+        end
+      end
+      default: begin
+        for (int j = 0; j <= MAX_BUCKET_CLASS; j++) begin
+          if (u_dut.u_result.reserve_valid[j]) words += block_size(j);
+        end
+      end
+    endcase
+    return words;
+  endfunction
+
+  // Once every release has reached its pool, the allocated words are the
+  // live blocks of the model plus the reserves
+  task automatic check_words(string where, int live_words[POOLS]);
+    string counts;
+    counts = "";
+    for (int k = 0; k < POOLS; k++) begin
+      automatic int expected = live_words[k] + reserve_words(k);
+      if (int'(words_used[k]) != expected) begin
+        fail($sformatf(
+             "pool %0d after %s: %0d words used, expected %0d", k, where, words_used[k], expected));
+      end
+      counts = {counts, $sformatf(" %0d/%0d", words_used[k], high_water[k])};
+    end
+    words_checks++;
+    $display("words used/high water after %s:%s", where, counts);
+  endtask
+
+  task automatic check_model_words(string where);
+    int live_words[POOLS];
+    for (int k = 0; k < POOLS; k++) begin
+      live_words[k] = 0;
+      for (int u = 0; u < DEPTHS[k]; u++) if (unit_state[k][u] == U_LIVE) live_words[k]++;
+    end
+    check_words(where, live_words);
+  endtask
+
+  task automatic go_quiet(phase_e next);
+    after_quiet = next;
+    quiet = 0;
+    test_phase = PH_QUIET;
   endtask
 
   task automatic check_alloc();
@@ -487,28 +548,38 @@ module tb_allocator;
               start_free($urandom_range(live_count - 1), $urandom_range(99) < immediate_pct);
             end
           end
-          if (ops >= ops_target && !replace_busy) test_phase = PH_DRAIN;
+          if (ops >= ops_target && !replace_busy) go_quiet(PH_DRAIN);
         end
         PH_DRAIN: begin
           if (!free_busy && live_count > 0) begin
             start_free($urandom_range(live_count - 1), $urandom_range(99) < immediate_pct);
           end
           if (!free_busy && !alloc_busy && live_count == 0) begin
-            test_phase = PH_SETTLE;
+            go_quiet(PH_SETTLE);
             settle = 0;
           end
         end
         PH_SETTLE: begin
           if (alloc.holdback_empty) settle++;
           if (settle > 2000) begin
-            test_phase = PH_RECLAIM;
-            reclaim_pool = 0;
+            go_quiet(PH_RECLAIM);
+            reclaim_pool  = 0;
             reclaim_count = 0;
           end
         end
         PH_RECLAIM: begin
-          if (reclaim_pool == POOLS) test_phase = PH_DONE;
+          if (reclaim_pool == POOLS) go_quiet(PH_DONE);
           else if (!alloc_busy) start_alloc(reclaim_pool, TOP_CLASS[reclaim_pool], 1'b0);
+        end
+        PH_QUIET: begin
+          if (!alloc_busy && !free_busy && alloc.holdback_empty) quiet++;
+          else quiet = 0;
+          if (quiet >= QUIET_ADVANCES) begin
+            check_model_words(
+                after_quiet == PH_DRAIN ? "random" : after_quiet == PH_SETTLE ?
+                              "drain" : after_quiet == PH_RECLAIM ? "settle" : "reclaim");
+            test_phase = after_quiet;
+          end
         end
         default: ;
       endcase
@@ -637,6 +708,21 @@ module tb_allocator;
         live_block_class.delete(pick);
       end
     end
+
+    // Occupancy at the end of the script
+    waited = 0;
+    quiet  = 0;
+    while (quiet < QUIET_ADVANCES && waited < TIMEOUT) begin
+      wait_advance();
+      waited++;
+      quiet = alloc.holdback_empty ? quiet + 1 : 0;
+    end
+    begin
+      int live_words[POOLS];
+      for (int k = 0; k < POOLS; k++) live_words[k] = 0;
+      foreach (live_block_addr[i]) live_words[live_block_ram[i]] += block_size(live_block_class[i]);
+      check_words($sformatf("replay %0d", run), live_words);
+    end
     wait_advance();
   endtask
 
@@ -709,6 +795,7 @@ module tb_allocator;
           latency_max[k], real'(latency_sum[k]) / real'(alloc_ok_count[k] + alloc_fail_count[k]));
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    if (words_checks != 6) $fatal(1, "FAIL: %0d of 6 occupancy checks ran", words_checks);
     $display("PASS: %0d operations (%0d deletes) in %0d cycles", ops, replace_count, cycles);
     $finish;
   end

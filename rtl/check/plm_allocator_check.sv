@@ -37,6 +37,7 @@ module plm_allocator_check
     input logic [         POOLS-1:0][RES_PTR_W-1:0] pool_rel_addr,
     input logic [         POOLS-1:0][  CLASS_W-1:0] pool_rel_class,
     input logic [         POOLS-1:0][  RES_PTR_W:0] high_water,
+    input logic [         POOLS-1:0][  RES_PTR_W:0] words_used,
 
     input logic [POOLS-1:0]                port_slot,
     input logic [POOLS-1:0]                port_req,
@@ -111,6 +112,16 @@ module plm_allocator_check
         (RES_PTR_W + 1)'(pool_rel_addr[p]) < high_water[p]);
     a_high_water :
     assert property (high_water[p] <= (RES_PTR_W + 1)'(DEPTHS[p]));
+    a_high_water_grows :
+    assert property (##1 high_water[p] >= $past(high_water[p]));
+    a_high_water_chunk :
+    assert property ((high_water[p] & ((RES_PTR_W + 1)'(1 << MAX_CLASSES[p]) - 1'b1)) == '0);
+
+    // An underflow wraps far above the high-water pointer
+    a_words_used :
+    assert property (words_used[p] <= high_water[p]);
+    a_words_used_frozen :
+    assert property (!advance |=> $stable(words_used[p]) && $stable(high_water[p]));
     a_alloc_in_range :
     assert property (alloc_done && alloc_ok && alloc_ram == 2'(p) |->
         (RES_PTR_W + 1)'(alloc_addr) + (RES_PTR_W + 1)'(1 << alloc_class) <= high_water[p]);
@@ -241,11 +252,8 @@ bind plm_allocator plm_allocator_check #(
     .pool_settled(pool_settled),
     .pool_rel_addr(pool_rel_addr),
     .pool_rel_class(pool_rel_class),
-    .high_water({
-      (RES_PTR_W + 1)'(u_result.high_water),
-      (RES_PTR_W + 1)'(u_pl2.high_water),
-      (RES_PTR_W + 1)'(u_pl1.high_water)
-    }),
+    .high_water(high_water),
+    .words_used(words_used),
     .port_slot({result_port.slot, pl2_port.slot, pl1_port.slot}),
     .port_req({result_port.req, pl2_port.req, pl1_port.req}),
     .port_write({result_port.write, pl2_port.write, pl1_port.write}),

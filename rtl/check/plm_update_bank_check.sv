@@ -2,33 +2,38 @@
 module plm_update_bank_check
   import plm_pkg::*;
 #(
-    parameter int unsigned INDEX_W = 10
+    parameter int unsigned INDEX_W = 10,
+    parameter int unsigned BANK_BUCKETS = 1024,
+    parameter int unsigned BANK_COUNT_W = 14
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           advance,
-    input logic                                           op_req,
-    input logic       [                 1:0]              op_op,
-    input logic       [$clog2(V4_BANKS)-1:0]              op_bank,
-    input logic       [        V4_KEY_W-1:0]              op_key,
-    input logic       [            NH_W-1:0]              op_nh,
-    input logic                                           op_done,
-    input logic                                           op_found,
-    input logic                                           op_full,
-    input logic       [      2*V4_BANKS-1:0]              port_slot,
-    input logic       [      2*V4_BANKS-1:0]              port_req,
-    input logic       [                 1:0]              sub_write,
-    input logic       [                 1:0][INDEX_W-1:0] sub_addr,
-    input v4_bucket_t [                 1:0]              sub_wdata,
-    input logic                                           stash_write,
-    input logic       [                 1:0]              read_pending,
-    input logic       [                 1:0]              sub_rvalid,
-    input logic                                           sweep_busy,
-    input logic                                           sweeping,
-    input logic       [                 3:0]              state
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                advance,
+    input logic                                                op_req,
+    input logic       [                 1:0]                   op_op,
+    input logic       [$clog2(V4_BANKS)-1:0]                   op_bank,
+    input logic       [        V4_KEY_W-1:0]                   op_key,
+    input logic       [            NH_W-1:0]                   op_nh,
+    input logic                                                op_done,
+    input logic                                                op_found,
+    input logic                                                op_full,
+    input logic       [      2*V4_BANKS-1:0]                   port_slot,
+    input logic       [      2*V4_BANKS-1:0]                   port_req,
+    input logic       [                 1:0]                   sub_write,
+    input logic       [                 1:0][     INDEX_W-1:0] sub_addr,
+    input v4_bucket_t [                 1:0]                   sub_wdata,
+    input logic                                                stash_write,
+    input logic       [                 1:0]                   read_pending,
+    input logic       [                 1:0]                   sub_rvalid,
+    input logic                                                sweep_busy,
+    input logic                                                sweeping,
+    input logic       [                 3:0]                   state,
+    input logic       [        V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_entries
 );
 
   localparam logic [1:0] BANK_PLACE = 2'd1;
+  localparam logic [1:0] BANK_REMOVE = 2'd2;
+  localparam int unsigned BANK_PLACES = 2 * BUCKET_WAYS * BANK_BUCKETS;
 
   logic done_seen_q;
 
@@ -137,6 +142,47 @@ module plm_update_bank_check
       (port_req != '0) && sub_write[s] |-> !duplicate);
   end
 
+  // Bucket entry counts. A remove from an empty bank would wrap above the bound.
+  // The step checks compare registered copies in one clocked block, so the
+  // count and the op that moved it are seen at the same edge.
+  for (genvar b = 0; b < V4_BANKS; b++) begin : g_entries
+    logic                    own_op;
+    logic                    own_op_q;
+    logic [             1:0] op_q;
+    logic [BANK_COUNT_W-1:0] entries_q;
+    logic                    history_q;
+
+    assign own_op = advance && op_req && !sweep_busy && op_bank == ($clog2(V4_BANKS))'(b);
+
+    a_entries_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_entries[b] <= BANK_COUNT_W'(BANK_PLACES));
+
+    always_ff @(posedge clk) begin
+      own_op_q  <= own_op;
+      op_q      <= op_op;
+      entries_q <= bank_entries[b];
+      history_q <= rst_n;
+      if (rst_n && history_q) begin
+        a_entries_only_in_op :
+        assert (own_op_q || bank_entries[b] == entries_q)
+        else $error("bank %0d: entry count changed outside an op", b);
+        a_entries_place :
+        assert (!own_op_q || op_q != BANK_PLACE || bank_entries[b] == entries_q ||
+                bank_entries[b] == entries_q + 1'b1)
+        else $error("bank %0d: place moved the entry count by more than one", b);
+        a_entries_remove :
+        assert (!own_op_q || op_q != BANK_REMOVE || bank_entries[b] == entries_q ||
+                bank_entries[b] == entries_q - 1'b1)
+        else $error("bank %0d: remove moved the entry count by more than one", b);
+        a_entries_other :
+        assert (!own_op_q || op_q == BANK_PLACE || op_q == BANK_REMOVE ||
+                bank_entries[b] == entries_q)
+        else $error("bank %0d: find or modify changed the entry count", b);
+      end
+    end
+  end
+
   // Frozen cycles
   a_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(
@@ -150,7 +196,9 @@ module plm_update_bank_check
 endmodule
 
 bind plm_update_bank plm_update_bank_check #(
-    .INDEX_W(INDEX_W)
+    .INDEX_W     (INDEX_W),
+    .BANK_BUCKETS(BANK_BUCKETS),
+    .BANK_COUNT_W(BANK_COUNT_W)
 ) u_update_bank_check (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -173,5 +221,6 @@ bind plm_update_bank plm_update_bank_check #(
     .sub_rvalid  (sub_rvalid),
     .sweep_busy  (sweep_busy),
     .sweeping    (state_q == S_SWEEP),
-    .state       (state_q)
+    .state       (state_q),
+    .bank_entries(bank_entries_q)
 );
