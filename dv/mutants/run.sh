@@ -31,14 +31,19 @@ for id in "${ids[@]}"; do
   mkdir -p "$copy"
   cp -r Makefile rtl dv "$copy"/
 
-  # The drawn line must still be there, unchanged
-  current=$(sed -n "${line}p" "$file" | sed 's/^\s*//')
-  if [ "$current" != "$old" ]; then
+  # The drawn line must still be there, unchanged. Edits above it may have
+  # moved it, so the nearest exact match in the same file is taken.
+  moved=$(OLD_TEXT="$old" awk -v want="$line" '{ text = $0; sub(/^[ \t]*/, "", text) }
+    text == ENVIRON["OLD_TEXT"] { d = NR - want; if (d < 0) d = -d
+      if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$file")
+  if [ -z "$moved" ]; then
     echo "$id: line gone ($file:$line)"
     printf '%s\tline gone\n' "$id" >> "$report"
     invalid=$((invalid + 1))
     continue
   fi
+  line=$moved
   indent=$(sed -n "${line}p" "$file" | sed 's/\S.*//')
   NEW_TEXT="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$file" > "$copy/$file"
@@ -60,6 +65,10 @@ for id in "${ids[@]}"; do
   result=$(cat "$copy/build/test/$test.result" 2>/dev/null || echo none)
   if [ $status -eq 124 ]; then
     verdict="time-out"
+    invalid=$((invalid + 1))
+  elif [ "$result" = fail ] && ! grep -q -E '^(ERROR|FAIL|%Error)|[Ww]atchdog|Assertion failed' \
+      "$copy/build/test/$test.log"; then
+    verdict="crash"
     invalid=$((invalid + 1))
   elif [ "$result" = fail ]; then
     verdict="killed"
