@@ -1,0 +1,368 @@
+Pollucite-LPM verification
+==========================
+
+plm_core is verified at its ports by one self-checking testbench, written
+from doc/interface.rst alone. Drivers put lookups and commands on the ports,
+monitors record every transfer, and a scoreboard checks every response and
+every completion against a transaction-level reference model. The tests run
+under Verilator with ``--assert``, so the checker modules bound into the RTL
+fire as well, and they start from random initial state (``--x-initial unique
+--x-assign unique`` and ``+verilator+rand+reset+2``).
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - dv/tb/plm_tb_top.sv
+     - clock, reset, plm_core, the drivers and monitors, common test steps
+       and the test selected by ``+TEST``
+   * - dv/tb/plm_lookup_driver.sv
+     - lookup requests from a queue at a set valid rate, and the
+       ``resp_ready`` pattern
+   * - dv/tb/plm_cmd_bfm.sv
+     - commands from a queue at a set valid rate, and the ``cpl_ready``
+       pattern
+   * - dv/tb/plm_lookup_monitor.sv
+     - request and response transfers, the update slot pattern, held
+       responses and latency
+   * - dv/tb/plm_cmd_monitor.sv
+     - command and completion transfers, held completions, the sweep and
+       ``stash_used``
+   * - dv/tb/plm_tb_pkg.sv
+     - the scoreboard
+   * - dv/model/plm_ref_pkg.sv
+     - the reference model
+   * - dv/gen/plm_gen_pkg.sv
+     - the route table and update stream generator
+   * - dv/tb/plm_tb_cases.svh, dv/tb/plm_tb_tests.svh
+     - the directed case reader and the coded tests
+
+The testbench is built twice. The full build uses the default parameters of
+plm_core. The small build sets PL1_DEPTH 64, PL2_DEPTH 128, RESULT_DEPTH 256 and
+BANK_BUCKETS 4, so that a few hundred commands fill a RAM and 24 routes fill a
+bucket pair and its stash.
+
+Reference model
+---------------
+
+The model keeps the route set as a map from {length, masked prefix} to next
+hop. A lookup probes all 33 lengths for an exact match and takes the longest,
+which is the brute-force longest match and shares nothing with the design.
+Commands are applied when they are accepted, and the model predicts their
+status: bad command for an opcode other than 1 to 3, family 1 or a length
+above 32, then already present or not found from the route set, otherwise
+ok.
+
+Version k of the table is the table after the first k accepted commands. The
+model holds the newest version and a history of what each command changed, so
+it can answer a lookup in any older version by undoing the changes that cover
+the key. History is dropped once no lookup in flight can ask for it.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Check
+   * - response value
+     - equal to the longest match in one version k with c <= k <= a, where c
+       is the number of completions transferred before the request was
+       accepted and a the number of commands accepted before the response was
+       transferred
+   * - response order
+     - every response carries the tag of the oldest lookup in flight, and
+       none arrives with no lookup in flight
+   * - latency
+     - exactly 17 cycles with ``resp_ready`` high from acceptance to response,
+       both counted
+   * - update slot
+     - ``req_ready`` high only in cycles that follow a ``resp_ready`` cycle,
+       never in four advancing cycles in a row, and never during the sweep
+   * - streams
+     - ``resp_valid`` and ``cpl_valid`` stay high with the same data until
+       the transfer
+   * - completion
+     - one per command, in order, with the command tag and the predicted
+       status
+   * - reset
+     - ``req_ready``, ``cmd_ready``, ``resp_valid`` and ``cpl_valid`` low in
+       every cycle with ``rst_n`` low, and the table empty afterwards
+   * - sweep
+     - ``init_busy`` falls after 65,536 to 65,600 advancing cycles, and
+       ``stash_used`` is zero when it falls
+   * - stash occupancy
+     - ``stash_used`` changes only while a command is in flight or within
+       two cycles of its completion
+
+Inserts that the design refuses with no space or bank full can only be
+judged in the tests that expect them (stash, nospace and churn). Those tests
+run one command at a time, and the model undoes a refused insert. In every
+other test a refused insert is an error.
+
+Readings of the specification
+-----------------------------
+
+We read doc/interface.rst as follows where it leaves room.
+
+- "Before" in the rule for lookups while a command runs means in an earlier
+  cycle. With no command in flight, c equals a and the one allowed version
+  is k = c.
+- "While rst_n is low" covers the first cycle of reset, so the four handshake
+  outputs are checked low in every cycle where ``rst_n`` is sampled low.
+- "A few" cycles past 65,536 in the sweep is taken as at most 64.
+- The bucket index of a long route is the low log2(BANK_BUCKETS) bits of
+  ``plm_pkg::v4_bank_hash``. The stash test computes its colliding keys that
+  way.
+- A long insert goes to the stash only when its bucket pair is full, so n
+  colliding routes use max(0, n - 8) stash entries. After a delete the stash
+  may keep all its entries, because the specification does not say that
+  entries move back to a bucket.
+- Bits 95 to 0 of the command prefix lie past every IPv4 length, so they are
+  ignored like the bits past the length. The testbench fills them with random
+  bits, and fills the host bits of generated commands too.
+- The slots of a command are counted in advancing cycles from its acceptance,
+  or from the previous completion if that is later, to its completion,
+  divided by four. The budget is 2^(16-L) + 96 slots with 2^(16-L) taken as
+  a fraction past /16.
+
+Generator
+---------
+
+The generator is a class in the testbench with two xorshift64* streams, one
+for commands and one for lookup keys, seeded from ``+SEED``. Lookups draw
+from their own stream, so the command stream of a seed is the same with and
+without lookup traffic. Nothing is read from files, and full-size tables are
+made at run time.
+
+Route lengths follow the relative weights below, shaped like an IPv4 core
+table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lengths
+     - Weight
+   * - /8 to /15
+     - 69
+   * - /16
+     - 230
+   * - /17 to /20
+     - 1,100
+   * - /21 to /23
+     - 2,350
+   * - /24
+     - 5,500
+   * - /25 to /32
+     - 240
+
+Routes longer than /16 fall in a fixed set of /16 regions (64 by default), so
+trie nodes fill up as in a real table, and half of the long ones sit under a
+live route of /16 to /24. The random and churn tests scale the long weights
+up to reach the banks more often, and the random tests scale /8 to /15 up
+tenfold to run more expansions. The update stream inserts new routes,
+deletes and modifies live ones, and keeps the table near its target size. In
+the random tests a few percent of the commands are refused on purpose:
+duplicate inserts, deletes and modifies of absent routes, bad opcodes, family
+1 and lengths above 32. Lookup keys fall inside a live route (60 percent),
+inside one of the last eight routes changed (25 percent) or anywhere, and 3
+percent are family 1.
+
+Tests
+-----
+
+Every test has a fixed seed, stops at a cycle watchdog and fails with a
+non-zero exit on the first fatal error or at its end if any check failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it checks
+   * - case_default_route
+     - full
+     - empty table misses, then a /0 alone hits every key, is modified and
+       deleted, with lookups running through each run
+   * - case_same_path
+     - full
+     - /0, /16, /24 and /32 on one path, each hit by its own key, modified
+       and removed in both orders, then a route at every stride boundary
+   * - case_shadow_delete
+     - full
+     - a /12 expanded over a /8, deleted so the /8 answers again, the /8
+       inserted around an existing /12, and deletes of the middle of three
+       levels
+   * - case_cover_24
+     - full
+     - a /24 under a /16 while a covering /8 and /0 are inserted, modified
+       and deleted, and a /24 and /28 with no /16 under a covering /8
+   * - case_long_prefixes
+     - full
+     - every length from /25 to /32 under one /24, modified and removed from
+       the middle, two routes on one hash position, long routes under /17 to
+       /23 and under dummy nodes
+   * - case_statuses
+     - full
+     - ok, already present, not found and bad command for short, trie and
+       bank routes, and bad commands that leave the table alone
+   * - case_block_reuse
+     - full
+     - inserts and deletes that free child arrays and buckets while lookups
+       run through every command, so a block reused too early shows
+   * - reset
+     - full
+     - reset in the middle of a /8 run with lookups in flight, a lookup and a
+       command waiting through reset and taken in the first ready cycle, the
+       old short routes gone, reinsert and delete of the same routes and a
+       /0, reset inside the sweep, and reset under traffic
+   * - reset_random
+     - full
+     - four resets at random points of a generated load with commands and
+       lookups in flight, each followed by a lookup of every route sent
+       before it, checked against the table left after reset
+   * - random
+     - full
+     - 3,000 generated routes loaded and 3,000 mixed commands, lookups at 90
+       percent valid with the ready rates changed every thousand cycles, then
+       every live route looked up once
+   * - latency
+     - full
+     - latency under random backpressure from 0 to 100 percent ready while
+       commands run, then in cycles with ``resp_ready`` high
+   * - throughput
+     - full
+     - accepted lookups in 16,000 cycles at full input rate with
+       ``resp_ready`` high while commands run
+   * - slots
+     - full
+     - slots per command over 2,000 generated inserts and 2,000 mixed
+       commands with lookups at full rate
+   * - stash
+     - small
+     - 24 /32, /29 and /28 routes that share one bucket pair: the first eight
+       fill the pair, the next 16 fill the stash one by one, the 25th gets
+       bank full, every route answers, modify and delete work with a full
+       stash and ``stash_used`` returns to zero
+   * - nospace
+     - small
+     - /18, /19 and /20 routes in one /16 after another until an insert gets
+       no space, every earlier route still answers, deletes at the full RAMs
+       all return ok, and the same commands without lookups give the same
+       statuses
+   * - churn
+     - small
+     - 3,000 mixed commands near the capacity of the small build, once with
+       lookups and backpressure and once without, with the same statuses both
+       times
+
+The ``load`` test is not part of ``make test`` because it runs for more than
+half an hour. It loads a generated table of ``+TABLE`` routes (512K by
+default) with lookups at full rate, looks up every route once and fails if
+any insert is refused. Its routes fall in ``+REGIONS`` /16 regions (one per 16
+routes by default), and the routes past /20 of a region in ``+BLOCKS`` /20
+blocks of it (4 by default). How tightly routes cluster decides how many trie
+nodes the table needs, and no document fixes it yet.
+
+Measurements
+------------
+
+The measured tests print lines that start with ``MEASURE``, and the make
+recipe repeats them. Every directed case and the slots test also print the
+largest slot count per prefix length and fail past the budget. The figures
+below are from the full build of the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - How it is measured
+     - Measured
+   * - fixed latency
+     - minimum and maximum ready cycles over every response of the latency
+       test, under random backpressure
+     - 17 and 17 (16 cycles with ``resp_ready`` high)
+   * - lookup rate
+     - accepted lookups divided by cycles over 16,000 cycles at full input
+       rate with commands running
+     - 0.75 per cycle (318.75 Mlookups/s at 425 MHz)
+   * - slots per command
+     - largest slot count per prefix length over the slots test and the
+       directed cases, against 2^(16-L) + 96
+     - 65,540.5 at /0 (budget 65,632), 261.75 at /8 (352), 7.0 at /16 (97),
+       42.75 at /24 (96), 43.75 at /25 (96), all within budget
+   * - update rate
+     - commands divided by cycles over the slots test, at 425 MHz
+     - 6.5 to 6.9 million per second
+   * - sweep
+     - advancing cycles from reset release to ``init_busy`` low
+     - 65,537 to 65,539
+   * - full-size load
+     - refused inserts while the load test sends 524,288 generated routes,
+       for 2, 4, 8 and 16 blocks per region
+     - none for 2 and 4 blocks (31 million cycles, every stash empty), no
+       space from route 285,181 for 8 blocks and from route 194,910 for 16
+
+Running
+-------
+
+``make test`` builds both configurations under build/test, runs every test
+and prints a closing line with the counts of passed and failed tests.
+``make test-<name>`` runs one test and fails if it fails, for example ``make
+test-case_cover_24``. Each run leaves build/test/<name>.log. Adding
+``+TRACE`` to a run of the binary prints every command and completion with
+its cycle, which is usually enough to cut a failure down to a short case.
+
+A test that fails because of a design bug stays in the suite and gets a line
+in dv/known_failures.txt with the test name and the reason. ``make test``
+reports those tests as known failures and does not fail on them.
+
+Directed cases
+--------------
+
+A directed case is a text file in dv/tests/cases with one step per line.
+Every command and lookup line states the expected result, which is checked
+against the model before the design answers, so a case checks the model as
+well as the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Meaning
+   * - ``insert 10.1.2.0/24 7 ok``
+     - insert with next hop 7, expecting the status (ok, exists, notfound,
+       nospace, bankfull or bad)
+   * - ``modify 10.1.2.0/24 8 ok``
+     - modify the next hop
+   * - ``delete 10.1.2.0/24 ok``
+     - delete
+   * - ``raw 1 1 24 10.1.2.0 5 bad``
+     - any opcode, family and length, then the prefix, next hop and status
+   * - ``lookup 10.1.2.9 /24 7``
+     - expect a hit with length and next hop, or ``miss``
+   * - ``lookup6 10.1.2.9 miss``
+     - the same lookup with family 1
+   * - ``stream 10.1.2.9 10.2.0.1``
+     - keep looking up these keys until ``stream off``
+   * - ``backpressure 70``
+     - percentage of cycles with ``resp_ready`` high
+   * - ``idle 100``
+     - wait this many cycles
+
+Commands wait for their completion before the next line is read. Lookup
+lines without a stream wait for earlier lookups to drain before a command,
+so each one sees the table of the lines above it.
+
+Not covered
+-----------
+
+The AXI4-Lite register block, plm_ds and the IPv6 paths are not built yet and
+have no tests. Line and branch coverage is not collected yet. The full-size
+load runs only through ``make test-load``, and the high-water mark of each RAM
+is not visible at the ports, so the load reports refusals and stash use only.

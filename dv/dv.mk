@@ -1,0 +1,83 @@
+# Top-level tests of plm_core, run from the repository root
+
+DV_BUILD := build/test
+DV_JOBS ?= $(shell nproc)
+DV_KNOWN := dv/known_failures.txt
+
+DV_CHECKERS := $(filter-out $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
+DV_RTL ?= -f rtl/plm_v4.f -f rtl/sim_models.f $(DV_CHECKERS)
+DV_RTL_DEPS ?= $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null) $(DV_CHECKERS)
+
+DV_TB := dv/model/plm_ref_pkg.sv \
+         dv/gen/plm_gen_pkg.sv \
+         dv/tb/plm_tb_pkg.sv \
+         dv/tb/plm_lookup_driver.sv \
+         dv/tb/plm_cmd_bfm.sv \
+         dv/tb/plm_lookup_monitor.sv \
+         dv/tb/plm_cmd_monitor.sv \
+         dv/tb/plm_tb_top.sv
+DV_TB_DEPS := $(DV_TB) $(wildcard dv/tb/*.svh)
+
+DV_VFLAGS := --binary --timing --assert \
+             --x-initial unique --x-assign unique \
+             --timescale 1ns/1ps --top-module plm_tb_top -Idv/tb \
+             -Wno-fatal -Wno-lint -Wno-style \
+             -j $(DV_JOBS)
+DV_RUN_FLAGS := +verilator+rand+reset+2
+
+# Tests: name, build, seed and arguments
+DV_CASES := default_route same_path shadow_delete cover_24 long_prefixes statuses block_reuse
+DV_TESTS := $(addprefix case_,$(DV_CASES)) reset reset_random random latency throughput slots stash nospace churn
+DV_SEED_reset := 5
+DV_SEED_reset_random := 8
+DV_SEED_random := 11
+DV_SEED_latency := 3
+DV_SEED_throughput := 4
+DV_SEED_slots := 2
+DV_SEED_churn := 6
+DV_ARGS_load := +MAX_CYCLES=100000000
+
+dv_build_of = $(if $(filter stash nospace churn,$(1)),small,full)
+dv_seed_of = $(or $(DV_SEED_$(1)),1)
+dv_args_of = $(if $(filter case_%,$(1)),+TEST=case +CASE=dv/tests/cases/$(patsubst case_%,%,$(1)).txt,+TEST=$(1)) $(DV_ARGS_$(1))
+
+$(DV_BUILD)/full/Vplm_tb_top: $(DV_TB_DEPS) $(DV_RTL_DEPS)
+	@mkdir -p $(@D)
+	verilator $(DV_VFLAGS) --Mdir $(@D) $(DV_RTL) $(DV_TB) -o Vplm_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+$(DV_BUILD)/small/Vplm_tb_top: $(DV_TB_DEPS) $(DV_RTL_DEPS)
+	@mkdir -p $(@D)
+	verilator $(DV_VFLAGS) -GSMALL=1 --Mdir $(@D) $(DV_RTL) $(DV_TB) -o Vplm_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+# A run records pass or fail and never stops the make, so every test runs
+define dv_test_rules
+.PHONY: dv-run-$(1) test-$(1)
+dv-run-$(1): $(DV_BUILD)/$(call dv_build_of,$(1))/Vplm_tb_top
+	@if $$< $(DV_RUN_FLAGS) +verilator+seed+$(call dv_seed_of,$(1)) +SEED=$(call dv_seed_of,$(1)) \
+	    $(call dv_args_of,$(1)) > $(DV_BUILD)/$(1).log 2>&1; \
+	  then echo pass > $(DV_BUILD)/$(1).result; else echo fail > $(DV_BUILD)/$(1).result; fi
+	@grep -h "^MEASURE" $(DV_BUILD)/$(1).log | sed 's/^MEASURE/$(1):/' || true
+	@echo "$(1): $$$$(cat $(DV_BUILD)/$(1).result)"
+
+test-$(1): dv-run-$(1)
+	@grep -q pass $(DV_BUILD)/$(1).result || (grep -h "ERROR\|FAIL\|Error" $(DV_BUILD)/$(1).log | head -20; exit 1)
+endef
+
+$(foreach test,$(DV_TESTS) load,$(eval $(call dv_test_rules,$(test))))
+
+.PHONY: dv-test test
+dv-test: $(addprefix dv-run-,$(DV_TESTS))
+	@passed=0; failed=0; known=0; \
+	for test in $(DV_TESTS); do \
+	  if grep -q pass $(DV_BUILD)/$$test.result; then passed=$$((passed + 1)); \
+	  elif grep -q "^$$test " $(DV_KNOWN) 2>/dev/null; then \
+	    known=$$((known + 1)); echo "known failure: $$(grep "^$$test " $(DV_KNOWN))"; \
+	  else failed=$$((failed + 1)); echo "FAILED: $$test (see $(DV_BUILD)/$$test.log)"; fi; \
+	done; \
+	echo "top-level tests: $$known known failures"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+test: dv-test

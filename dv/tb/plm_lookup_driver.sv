@@ -1,0 +1,74 @@
+// Lookup request driver and response ready pattern
+module plm_lookup_driver
+  import plm_pkg::*;
+(
+    input  logic             clk,
+    output logic             req_valid,
+    input  logic             req_ready,
+    output logic [KEY_W-1:0] req_key,
+    output logic             req_family,
+    output logic [TAG_W-1:0] req_tag,
+    output logic             resp_ready
+);
+
+  typedef struct {
+    bit [KEY_W-1:0] key;
+    bit             family;
+    bit [TAG_W-1:0] tag;
+  } request_t;
+
+  request_t                pending       [$];
+  int unsigned             valid_percent;
+  int unsigned             ready_percent;
+  bit          [TAG_W-1:0] next_tag;
+
+  initial begin
+    req_valid = 0;
+    req_key = '0;
+    req_family = 0;
+    req_tag = '0;
+    resp_ready = 1;
+    valid_percent = 100;
+    ready_percent = 100;
+    next_tag = '0;
+  end
+
+  function automatic void send(bit [KEY_W-1:0] key, bit family);
+    request_t request;
+    request.key = key;
+    request.family = family;
+    request.tag = next_tag;
+    next_tag++;
+    pending.push_back(request);
+  endfunction
+
+  function automatic int unsigned queued();
+    return pending.size();
+  endfunction
+
+  // The head may already be presented, so it stays
+  function automatic void flush();
+    while (pending.size() > 1) void'(pending.pop_back());
+  endfunction
+
+  always @(posedge clk) begin
+    if (req_valid && req_ready) void'(pending.pop_front());
+
+    if (req_valid && !req_ready) begin
+      req_valid <= 1;
+    end else if (pending.size() > 0 && $urandom_range(99) < valid_percent) begin
+      req_valid <= 1;
+      req_key <= pending[0].key;
+      req_family <= pending[0].family;
+      req_tag <= pending[0].tag;
+    end else begin
+      req_valid <= 0;
+      req_key <= {$urandom, $urandom, $urandom, $urandom};
+      req_family <= 1'($urandom);
+      req_tag <= TAG_W'($urandom);
+    end
+
+    resp_ready <= $urandom_range(99) < ready_percent;
+  end
+
+endmodule
