@@ -19,7 +19,7 @@ After reset the table is empty.
 After reset the core runs an initialization sweep. ``init_busy`` is high from
 reset until the sweep ends, and ``req_ready`` and ``cmd_ready`` stay low until
 then. The sweep steps only in cycles where the pipeline advances (see below),
-and takes 65,536 such cycles plus a few.
+and takes 65,536 such cycles plus at most four.
 
 Ports
 -----

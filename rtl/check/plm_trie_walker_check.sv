@@ -11,16 +11,19 @@ module plm_trie_walker_check
     input logic pl1_en,
     input logic pl1_write,
     input logic pl1_rvalid,
+    input logic pl1_port_read,
     input logic pl2_slot,
     input logic pl2_lookup_read,
     input logic pl2_en,
     input logic pl2_write,
     input logic pl2_rvalid,
+    input logic pl2_port_read,
     input logic result_slot,
     input logic result_lookup_read,
     input logic result_en,
     input logic result_write,
     input logic result_rvalid,
+    input logic result_port_read,
     input logic pl2_child_read,
     input logic [V4_BANKS-1:0] gate_enable,
     input cand_t cand
@@ -81,6 +84,22 @@ module plm_trie_walker_check
   assert property (@(posedge clk) disable iff (!rst_n)
       pl1_rvalid || pl2_rvalid || result_rvalid |-> advance);
 
+  // Read data exactly one advance after a slot read
+  logic [2:0] port_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_read_q <= '0;
+    else if (advance) port_read_q <= {result_port_read, pl2_port_read, pl1_port_read};
+  end
+
+  a_pl1_rvalid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) pl1_rvalid == (advance && port_read_q[0]));
+  a_pl2_rvalid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) pl2_rvalid == (advance && port_read_q[1]));
+  a_result_rvalid_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_rvalid == (advance && port_read_q[2]));
+
   // IPv4 PL2 nodes have no children
   a_pl2_no_child :
   assert property (@(posedge clk) disable iff (!rst_n) !pl2_child_read);
@@ -115,16 +134,19 @@ bind plm_trie_walker plm_trie_walker_check u_check (
     .pl1_en            (u_pl1_ram.en),
     .pl1_write         (u_pl1_ram.en && u_pl1_ram.write),
     .pl1_rvalid        (pl1_port.rvalid),
+    .pl1_port_read     (pl1_slot && pl1_port.req && !pl1_port.write),
     .pl2_slot          (pl2_slot),
     .pl2_lookup_read   (pipe.advance && pl1_child_read),
     .pl2_en            (u_pl2_ram.en),
     .pl2_write         (u_pl2_ram.en && u_pl2_ram.write),
     .pl2_rvalid        (pl2_port.rvalid),
+    .pl2_port_read     (pl2_slot && pl2_port.req && !pl2_port.write),
     .result_slot       (result_slot),
     .result_lookup_read(pipe.advance && match_hit),
     .result_en         (u_result_ram.en),
     .result_write      (u_result_ram.en && u_result_ram.write),
     .result_rvalid     (result_port.rvalid),
+    .result_port_read  (result_slot && result_port.req && !result_port.write),
     .pl2_child_read    (pl2_child[CHILD_PTR_W]),
     .gate_enable       (gate.enable),
     .cand              (cand.cand)
