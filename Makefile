@@ -47,6 +47,7 @@ elab:
 include dv/dv.mk
 -include dv/unit/*.mk
 -include model/model.mk
+-include formal/formal.mk
 
 # Unit testbenches run with the top-level tests
 test: unit_allocator

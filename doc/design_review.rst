@@ -1,0 +1,101 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written. Each reviewer worked
+concrete cases through it (operations meeting on the same state, full queues,
+errors and resets in mid-operation) and recomputed its budgets, and reported
+only faults shown by a failing case. The table keeps each fault, how the plan
+was changed and what covers it now. A test marked "not yet" is missing and is
+listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Insert 10.1.2.0/24, then 10.0.0.0/8. The expansion run rewrites segment
+       entry 10.1 with no write mask and no read, losing its root pointer, so
+       10.1.2.9 returns the /8. A /16 modify does the same.
+     - serious
+     - The segment is two RAMs read in the same cycle. Runs write only the
+       prefix RAM and root publishes write only the root RAM.
+     - directed test ``case_cover_24`` (/24, then a covering /8 and /0
+       inserted, modified and deleted, lookups under the /24)
+   * - Insert an IPv6 /48 and an /80 below it under one /32, then delete the
+       /48. The cascade empties QL1 and removes it with the root entry, so the
+       /80 misses and its link count is lost.
+     - serious
+     - QL1 and the root entry go only when every bitmap is clear and all four
+       link counts are zero.
+     - not yet (IPv6 is not built)
+   * - Shuffled load with exact-size free lists. Arrays pass through every
+       size as they grow and strand blocks in each class, so about 2.8 times
+       the live nodes are needed and the full table runs out of space.
+     - serious
+     - Buddy allocator with power-of-two classes, split on allocation, merge
+       on release, free and class state in a private RAM. RAMs sized from the
+       high-water mark of a shuffled load with churn.
+     - allocator unit test (``make unit_allocator``); full-size shuffled
+       load with churn, reporting high-water per RAM (``make test-load``)
+   * - A delete that shrinks a 16-node array needs a new 16-node block while
+       the only free one is held back, so it answers no space and the route
+       keeps forwarding. The answer also depends on lookup traffic.
+     - serious
+     - Deletes never answer no space (one reserve block per class per RAM,
+       refilled by the released block). Inserts wait for the hold-back queue
+       to drain before answering no space.
+     - ``nospace`` (deletes at full RAMs all succeed, and the same stream
+       gives the same statuses without lookups) and ``churn`` (3,000
+       commands near capacity, with and without lookups)
+   * - Reset after loading 10.0.0.0/8 and 10.1.0.0/16. The sweep clears the
+       segment but not the private short-prefix copy, so reinserting the /8
+       answers already present, a /0 skips the old /8 range, and a later
+       delete restores a /8 that no longer exists.
+     - serious
+     - The sweep clears the private short-prefix copy in parallel. Stash
+       valid bits and allocator registers are reset.
+     - ``reset`` (reset in mid-traffic and mid-command after a short-prefix
+       load, then reinsert and delete the same prefixes and a /0, from random
+       initial state) and ``reset_random``
+   * - One not-ready cycle on the response side followed by the update
+       bubble. The output buffer absorbs it without a freeze, so one response
+       takes N+1 cycles and the next N.
+     - serious
+     - The pipeline advances exactly when ready was high in the cycle before.
+       Every advance pushes one entry, bubbles included, and every ready cycle
+       pops one.
+     - ``latency`` (random backpressure, maximum equal to minimum) and the
+       latency check on every response of every top-level test; the response
+       order proof in ``make formal``
+   * - Two-choice banks without displacement filled to 80 percent. A bank of
+       2K buckets needs about 89 stash entries and the root hash about 357,
+       against 16, so the full table gets bank full.
+     - serious
+     - Bounded cuckoo moves (new place written first, then the old one
+       overwritten), the stash as last resort, banks sized to 80 percent with
+       at most 8 stash entries at full load.
+     - ``stash`` (bucket pairs forced full, the stash filled entry by entry,
+       then bank full); stash use of every bank after the full-size load
+       (``make test-load``)
+   * - A QL1 result bucket holds up to 30 next hops, 30 hash counts and 4 link
+       counts, 32 words, but the largest class was 30 words.
+     - minor
+     - Bucket classes go up to 32 words. The worst-case copy is the top row
+       of the slot table.
+     - not yet (IPv6 is not built)
+   * - A PL1 node needs 30 + 16 + 30 bitmap bits, an 18-bit child pointer and
+       a 19-bit result pointer, 113 bits against 112.
+     - minor
+     - Word widths come from the pointer widths, rounded up to whole macro
+       columns (117 bits).
+     - ``make lint`` width checks and ``make elab`` of the full-size core
+   * - The result RAM was at 78 percent with perfect packing and about 90
+       percent with rounding, and the memory totals left out the banks, the
+       private copy and QL1 to QL4.
+     - minor
+     - Capacity table recomputed (result RAM 448K words in plm_v4, about 55
+       Mbit in all).
+     - full-size load reporting per-RAM high-water (``make test-load``)
