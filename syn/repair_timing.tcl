@@ -25,3 +25,15 @@ puts "worst setup slack"
 report_worst_slack -max
 report_tns
 report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -fields {fanout} -digits 1
+
+# Worst path into each unit, and out of the RAM macros
+foreach unit {u_frontend u_segment u_trie_walker u_hash_probe u_resolver u_update_engine
+              u_update_expand u_update_bank u_allocator} {
+  set cells [get_cells -quiet "${unit}.*"]
+  puts "unit $unit"
+  report_checks -path_delay max -to $cells -group_path_count 1 -format end
+}
+puts "from macros"
+report_checks -path_delay max -from [get_cells -quiet "*u_macro*"] -group_path_count 1 -fields {fanout} -digits 1
+puts "from advance"
+report_checks -path_delay max -from [get_cells -quiet "u_frontend.pipe.advance*"] -group_path_count 1 -fields {fanout} -digits 1
