@@ -50,7 +50,12 @@ include dv/dv.mk
 -include formal/formal.mk
 
 # Unit testbenches run with the top-level tests
-test: unit_allocator
+test: unit_allocator unit_csr
+
+# Planted faults, each on a copy of the repository
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

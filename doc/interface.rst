@@ -2,9 +2,10 @@ Pollucite-LPM interface
 =======================
 
 This document specifies everything seen at the ports of plm_core, the IPv4
-lookup core that the plm_v4 top will wrap. It is written so that a testbench
-can be built from it alone. The AXI4-Lite register block and the tops are not
-built yet, so commands and completions are streams at this level.
+lookup core, and at the registers of the plm_v4 top that wraps it. It is
+written so that a testbench can be built from it alone. At the plm_core level
+commands and completions are streams. In plm_v4 they pass through the
+AXI4-Lite register block described under Registers.
 
 Clock and reset
 ---------------
@@ -261,3 +262,386 @@ later.
 is taken at this pointer in whole chunks (one PL1 node, 16 PL2 nodes or 32
 result words), so the pointer only grows and ``pool_words_used`` never
 exceeds it.
+
+plm_v4 top
+----------
+
+plm_v4 wraps plm_core and the register block. Its lookup ports are those of
+plm_core with a 32-bit key, which is placed in core key bits 127 to 96 with
+family 0, and without ``req_family``. The command and completion streams and
+the status and occupancy ports are reached only through the registers. The
+interrupt output ``irq`` is a level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - req_key
+     - in
+     - 32
+     - IPv4 address, bit 31 first
+   * - s_axi_aw*, s_axi_w*, s_axi_b*
+     - 
+     - 
+     - AXI4-Lite write channels: 12-bit address, 32-bit data, 4-bit strobe,
+       2-bit response
+   * - s_axi_ar*, s_axi_r*
+     - 
+     - 
+     - AXI4-Lite read channels: 12-bit address, 32-bit data, 2-bit response
+   * - irq
+     - out
+     - 1
+     - interrupt, active high
+
+The other lookup ports (``req_valid``, ``req_ready``, ``req_tag``,
+``resp_*``), ``clk`` and ``rst_n`` behave as in plm_core.
+
+Registers
+---------
+
+Software controls plm_v4 through a 32-bit AXI4-Lite slave (plm_csr). A route
+command is built in the staging registers and sent by a write to the push
+register, which places it in a 16-entry command FIFO in front of the core.
+Completions from the core collect in a 16-entry completion FIFO, and every
+read of the pop register returns and removes the oldest one. The block also
+counts failed commands, mirrors the occupancy ports of the core and raises a
+level interrupt.
+
+Every register is 32 bits wide at a word-aligned byte offset. Address bits 1
+and 0 are ignored. Bits not listed in a register read as 0 and are ignored on
+a write. Byte strobes (``WSTRB``) are honoured on RW and W1C registers, so a
+byte lane whose strobe is low keeps its old value. The C header sw/plm_regs.h
+carries the same offsets, fields, opcodes and status codes.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Meaning
+   * - RW
+     - read and write
+   * - RO
+     - read only, writes are ignored with OKAY
+   * - WO
+     - write only, reads return 0 with OKAY
+   * - W1C
+     - writing 1 to a bit clears it, writing 0 has no effect
+   * - RC
+     - a read returns the oldest completion and removes it
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x504C4D34
+     - [31:0] block identifier, "PLM4" in ASCII
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x00000005
+     - [0] INIT_BUSY, [1] CMD_FULL, [2] CMD_EMPTY, [12:8] CMD_LEVEL,
+       [20:16] CPL_LEVEL
+   * - 0x00C
+     - ERROR
+     - W1C
+     - 0x00000000
+     - [0] PUSH_FULL, [6:1] STATUS_SEEN (bit s for status code s)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - [0] CPL_AVAIL, [1] PUSH_ERROR, [2] SWEEP_DONE
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [2:0] one enable per IRQ_STATUS bit
+   * - 0x020
+     - CMD_PREFIX0
+     - RW
+     - 0x00000000
+     - [31:0] prefix bits 127 to 96 (the IPv4 prefix, first address bit in
+       bit 31)
+   * - 0x024
+     - CMD_PREFIX1
+     - RW
+     - 0x00000000
+     - [31:0] prefix bits 95 to 64
+   * - 0x028
+     - CMD_PREFIX2
+     - RW
+     - 0x00000000
+     - [31:0] prefix bits 63 to 32
+   * - 0x02C
+     - CMD_PREFIX3
+     - RW
+     - 0x00000000
+     - [31:0] prefix bits 31 to 0
+   * - 0x030
+     - CMD_LEN
+     - RW
+     - 0x00000000
+     - [7:0] prefix length
+   * - 0x034
+     - CMD_FAMILY
+     - RW
+     - 0x00000000
+     - [0] family, 0 for IPv4
+   * - 0x038
+     - CMD_NH
+     - RW
+     - 0x00000000
+     - [19:0] next hop
+   * - 0x03C
+     - CMD_OPCODE
+     - RW
+     - 0x00000000
+     - [2:0] opcode
+   * - 0x040
+     - CMD_TAG
+     - RW
+     - 0x00000000
+     - [15:0] software tag, returned in the completion
+   * - 0x044
+     - CMD_PUSH
+     - WO
+     - none
+     - any write pushes the staged command
+   * - 0x048
+     - CPL_POP
+     - RC
+     - 0x00000000
+     - [31] VALID, [18:16] STATUS, [15:0] TAG
+   * - 0x060
+     - ERR_EXISTS
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 1 (already present)
+   * - 0x064
+     - ERR_NOT_FOUND
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 2 (not found)
+   * - 0x068
+     - ERR_NO_SPACE
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 3 (no space)
+   * - 0x06C
+     - ERR_BANK_FULL
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 4 (bank full)
+   * - 0x070
+     - ERR_LINK_FULL
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 5 (link full)
+   * - 0x074
+     - ERR_BAD_CMD
+     - RO
+     - 0x00000000
+     - [31:0] completions with status 6 (bad command)
+   * - 0x080
+     - PL1_HIGH_WATER
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_high_water[0]``
+   * - 0x084
+     - PL2_HIGH_WATER
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_high_water[1]``
+   * - 0x088
+     - RESULT_HIGH_WATER
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_high_water[2]``
+   * - 0x090
+     - PL1_WORDS_USED
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_words_used[0]``
+   * - 0x094
+     - PL2_WORDS_USED
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_words_used[1]``
+   * - 0x098
+     - RESULT_WORDS_USED
+     - RO
+     - 0x00000000
+     - [20:0] ``pool_words_used[2]``
+   * - 0x0A0 + 4b
+     - BANK_ENTRIES0 to 7
+     - RO
+     - 0x00000000
+     - [16:0] ``bank_entries[b]``, bank b holds the /(25 + b) prefixes
+   * - 0x0C0 + 4b
+     - STASH_USED0 to 7
+     - RO
+     - 0x00000000
+     - [4:0] ``stash_used[b]``
+
+Every other offset up to 0xFFC is outside the map (for example 0x018, 0x050
+and 0x0E0).
+
+Commands and completions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staging registers hold one command record of doc/interface.rst. A write
+to CMD_PUSH copies all of them into the command FIFO in one cycle. The data
+and strobes of that write are ignored, and the staging registers keep their
+values, so a run of commands that differ only in one field needs one staging
+write and one push each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Code
+   * - insert
+     - 1
+   * - delete
+     - 2
+   * - modify
+     - 3
+
+The core takes commands from the FIFO one at a time. The status codes of a
+completion are those of doc/interface.rst (0 ok, 1 already present, 2 not
+found, 3 no space, 4 bank full, 5 link full, 6 bad command).
+
+For example, to insert 10.1.0.0/16 with next hop 7 and tag 0x0042, software
+writes 0x0A010000 to CMD_PREFIX0, 16 to CMD_LEN, 0 to CMD_FAMILY, 7 to CMD_NH,
+1 to CMD_OPCODE and 0x42 to CMD_TAG, then any value to CMD_PUSH. A later read
+of CPL_POP returns 0x80000042 once the insert has succeeded.
+
+A read of CPL_POP returns VALID = 1 with the status and tag of the oldest
+completion and removes it from the FIFO. A read of an empty FIFO returns 0
+(VALID = 0) with OKAY and changes nothing.
+
+A write to CMD_PUSH while the command FIFO holds 16 commands is dropped. It
+returns SLVERR and sets ERROR.PUSH_FULL and IRQ_STATUS.PUSH_ERROR. Note that a
+command popped by the core in the same cycle does not make room for the push,
+because the FIFO only accepts a push when it is not full at the start of the
+cycle.
+
+Error counts and sticky bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion is counted when it enters the completion FIFO, not when software
+pops it. It increments the ERR register of its status (none for ok) and sets
+ERROR.STATUS_SEEN bit s for its status s (bit 0 stays PUSH_FULL, so status 0
+sets nothing). The counters saturate at 0xFFFFFFFF and are cleared only by
+reset.
+
+Occupancy
+~~~~~~~~~
+
+The occupancy registers are copies of the core ports of the same name,
+registered once. A read returns the port value of the cycle before the read
+is executed, which keeps the long paths from the core out of the read mux.
+The ports are described in the Occupancy section of doc/interface.rst.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is a level output, high in the cycle after
+``IRQ_STATUS & IRQ_ENABLE`` is non-zero. The status bits are set as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set
+   * - 0
+     - CPL_AVAIL
+     - in every cycle where the completion FIFO is not empty
+   * - 1
+     - PUSH_ERROR
+     - by a push to a full command FIFO
+   * - 2
+     - SWEEP_DONE
+     - when ``init_busy`` of the core falls at the end of the initialization
+       sweep
+
+CPL_AVAIL is set again as long as a completion waits, so clearing it only
+takes effect once software has drained the FIFO. The usual handler pops until
+VALID reads 0 and then clears CPL_AVAIL.
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+The five channels are independent. A write address and its data are accepted
+in either order or in the same cycle, and the write takes effect once both
+are held. The block holds at most one write and one read, so ``AWREADY`` and
+``WREADY`` stay low from the acceptance of their own beat until the write
+response has been transferred, and ``ARREADY`` stays low from an accepted
+address until its read data has been transferred. A write response or read
+data follows its request after at least one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - offset in the map
+     - OKAY
+   * - offset outside the map
+     - SLVERR, the write is ignored and a read returns 0
+   * - write to CMD_PUSH with the command FIFO full
+     - SLVERR
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+A read and a write are executed independently and can fall in the same
+cycle. A read executed in the same cycle as a write to the same register
+returns the value from before the write. The order in which the two are
+executed is otherwise decided by when their channels complete, and software
+that needs an order must wait for the write response before issuing the read.
+
+A push and a pop in the same cycle act on different FIFOs and do not affect
+each other. A completion entering the completion FIFO in the cycle where a
+pop reads it empty is not returned by that pop. It is counted, and it is
+returned by the next pop.
+
+When a status bit is set and cleared by a W1C write in the same cycle, the
+set wins and the bit stays 1. The same holds for the ERROR bits.
+
+Reset
+~~~~~
+
+``rst_n`` is the synchronous active-low reset of the whole block, shared with
+the core. While it is low no AXI transfer is accepted (``AWREADY``,
+``WREADY`` and ``ARREADY`` low) and ``BVALID`` and ``RVALID`` are low. A
+request in flight when reset is asserted gets no response, and both FIFOs are
+emptied. Every register returns to its reset value, and ``irq`` is low from the
+cycle after reset is asserted.
+
+The slave accepts transfers from the first cycle after reset. Commands can be
+pushed during the initialization sweep and wait in the command FIFO until the
+sweep ends (STATUS.INIT_BUSY reads 1 until then).

@@ -29,3 +29,5 @@ rtl/plm_update_engine.sv
 rtl/plm_allocator_pool.sv
 rtl/plm_allocator.sv
 rtl/plm_core.sv
+rtl/plm_csr.sv
+rtl/plm_v4.sv
