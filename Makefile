@@ -3,7 +3,7 @@
 RTL_F     := rtl/plm_v4.f
 MODELS_F  := rtl/sim_models.f
 CHECKS    := $(sort $(wildcard rtl/check/*.sv))
-TOP       := plm_core
+TOP       := plm_v4
 BUILD     := build
 
 VERILATOR ?= verilator
