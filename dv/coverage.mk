@@ -1,0 +1,173 @@
+# Line and branch coverage of the RTL over the top-level tests. Include after dv/dv.mk.
+
+COV_DIR ?= $(BUILD)/coverage
+COV_MIN ?= 90
+COV_WAIVERS := dv/coverage_waivers.txt
+COV_TOP := $(firstword $(MAKEFILE_LIST))
+
+COV_VFLAGS := $(DV_VFLAGS) --coverage-line $(COV_DIR)/coverage.vlt
+
+# Only rtl/*.sv is measured. The testbench, the checkers and the RAM models
+# are switched off in a Verilator configuration file.
+$(COV_DIR)/coverage.vlt:
+	@mkdir -p $(@D)
+	@printf '%s\n' '`verilator_config' \
+	  'coverage_off -file "dv/*"' \
+	  'coverage_off -file "rtl/check/*"' \
+	  'coverage_off -file "rtl/models/*"' > $@
+
+$(COV_DIR)/full/Vplm_tb_top: $(DV_TB_DEPS) $(DV_RTL_DEPS) $(COV_DIR)/coverage.vlt
+	@mkdir -p $(@D)
+	verilator $(COV_VFLAGS) --Mdir $(@D) $(DV_RTL) $(DV_TB) -o Vplm_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+$(COV_DIR)/small/Vplm_tb_top: $(DV_TB_DEPS) $(DV_RTL_DEPS) $(COV_DIR)/coverage.vlt
+	@mkdir -p $(@D)
+	verilator $(COV_VFLAGS) -GSMALL=1 --Mdir $(@D) $(DV_RTL) $(DV_TB) -o Vplm_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -40 $(@D)/build.log; exit 1)
+
+# One run per test, same seeds and arguments as the test recipe. A failing
+# test leaves no data file, which fails the report below.
+define cov_test_rules
+.PHONY: cov-run-$(1)
+cov-run-$(1): $(COV_DIR)/$(call dv_build_of,$(1))/Vplm_tb_top
+	@mkdir -p $(COV_DIR)/data
+	@rm -f $(COV_DIR)/data/$(1).dat
+	@if $$< $(DV_RUN_FLAGS) +verilator+seed+$(call dv_seed_of,$(1)) +SEED=$(call dv_seed_of,$(1)) \
+	    +verilator+coverage+file+$(COV_DIR)/data/$(1).dat \
+	    $(call dv_args_of,$(1)) > $(COV_DIR)/data/$(1).log 2>&1; \
+	  then echo "$(1): pass"; else echo "$(1): FAILED (see $(COV_DIR)/data/$(1).log)"; \
+	  rm -f $(COV_DIR)/data/$(1).dat; fi
+endef
+
+$(foreach test,$(DV_TESTS),$(eval $(call cov_test_rules,$(test))))
+
+.PHONY: cov-runs coverage coverage-report
+cov-runs: $(addprefix cov-run-,$(DV_TESTS))
+
+coverage:
+	@start=$$(date +%s); \
+	$(MAKE) -f $(COV_TOP) --no-print-directory -j $(DV_JOBS) cov-runs && \
+	$(MAKE) -f $(COV_TOP) --no-print-directory coverage-report; status=$$?; \
+	echo "coverage run time: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# Points of v_line pages count as lines, v_branch as branches, each summed
+# over instances. A waiver names a file, a fragment of exactly one of its
+# lines and a reason, and any waiver that does not match that way is an error.
+define COV_SUMMARY
+function fail(message) { print "coverage: " message; failed = 1; exit 1 }
+
+BEGIN {
+  while ((status = getline entry < waivers) > 0) {
+    if (entry ~ /^[ \t]*(#|$)/) continue
+    fields = split(entry, part, / \| /)
+    if (fields != 3 || part[1] == "" || part[2] == "" || part[3] == "") fail("bad waiver: " entry)
+    waiver_count++
+    waiver_file[waiver_count] = part[1]
+    waiver_text[waiver_count] = part[2]
+    hits = 0
+    line_number = 0
+    while ((status = getline source < part[1]) > 0) {
+      line_number++
+      if (index(source, part[2])) { hits++; waived[part[1] ":" line_number] = 1 }
+    }
+    if (status < 0) fail("cannot read " part[1])
+    close(part[1])
+    if (hits != 1) fail("waiver matches " hits " lines: " entry)
+  }
+  if (status < 0) fail("cannot read " waivers)
+}
+
+/^C '/ {
+  body = $0
+  sub(/^C '/, "", body)
+  count = body
+  sub(/.*' /, "", count)
+  sub(/' [0-9]+$/, "", body)
+  if (count !~ /^[0-9]+$/) fail("cannot parse: " $0)
+  file = ""; line = ""; page = ""; column = ""; comment = ""
+  keys = split(body, pair, "\001")
+  for (k = 1; k <= keys; k++) {
+    split(pair[k], kv, "\002")
+    if (kv[1] == "f") file = kv[2]
+    else if (kv[1] == "l") line = kv[2]
+    else if (kv[1] == "n") column = kv[2]
+    else if (kv[1] == "page") page = kv[2]
+    else if (kv[1] == "o") comment = kv[2]
+  }
+  if (file == "" || line == "" || page == "") fail("cannot parse: " $0)
+  sub(/^.*\/rtl\//, "rtl/", file)
+  if (file !~ /^rtl\/[^\/]+\.sv$/) next
+  if (page ~ /^v_line/) kind = "line"
+  else if (page ~ /^v_branch/) kind = "branch"
+  else next
+  point = file SUBSEP line SUBSEP column SUBSEP comment SUBSEP kind
+  if (!(point in hit)) { hit[point] = 0; points++ }
+  hit[point] += count
+  next
+}
+
+/^#/ || /^$/ { next }
+{ fail("cannot parse: " $0) }
+
+END {
+  if (failed) exit 1
+  if (points == 0) fail("no RTL coverage points in the data")
+  for (point in hit) {
+    split(point, field, SUBSEP)
+    file = field[1]; kind = field[5]
+    files[file] = 1
+    if ((file ":" field[2]) in waived) { excluded[kind]++; continue }
+    total[file, kind]++; total_all[kind]++
+    if (hit[point] > 0) { covered[file, kind]++; covered_all[kind]++ }
+    else printf "%s:%s %s %s\n", file, field[2], kind, field[4] > uncovered
+  }
+  close(uncovered)
+
+  names = 0
+  for (file in files) {
+    names++
+    for (k = names; k > 1 && name[k - 1] > file; k--) name[k] = name[k - 1]
+    name[k] = file
+  }
+
+  printf "%-30s %18s %18s\n", "file", "lines", "branches"
+  for (k = 1; k <= names; k++) {
+    file = name[k]
+    printf "%-30s %18s %18s\n", file, ratio(covered[file, "line"], total[file, "line"]),
+      ratio(covered[file, "branch"], total[file, "branch"])
+  }
+  printf "%-30s %18s %18s\n", "total", ratio(covered_all["line"], total_all["line"]),
+    ratio(covered_all["branch"], total_all["branch"])
+  printf "waived points: %d lines, %d branches\n", excluded["line"], excluded["branch"]
+
+  if (total_all["line"] == 0 || total_all["branch"] == 0) fail("no line or no branch points")
+  if (100 * covered_all["line"] < min * total_all["line"]) short = 1
+  if (100 * covered_all["branch"] < min * total_all["branch"]) short = 1
+  if (short) { print "coverage: below " min "%"; exit 1 }
+}
+
+function ratio(hits, count) {
+  if (count == 0) return "-"
+  return sprintf("%d/%d %5.1f%%", hits, count, 100 * hits / count)
+}
+endef
+
+# Merge, annotate and summarize
+coverage-report: export COV_PROGRAM := $(value COV_SUMMARY)
+coverage-report:
+	@missing=0; for test in $(DV_TESTS); do \
+	  data=$(COV_DIR)/data/$$test.dat; \
+	  if ! test -s $$data; then echo "missing coverage data: $$test"; missing=1; \
+	  elif ! head -1 $$data | grep -q '^# SystemC::Coverage-3$$' || \
+	    grep -qv -e '^#' -e "^C '.*' [0-9][0-9]*$$" $$data; then \
+	    echo "cannot parse coverage data: $$data"; missing=1; fi; \
+	done; test $$missing -eq 0
+	@rm -rf $(COV_DIR)/annotated
+	verilator_coverage --write $(COV_DIR)/merged.dat $(addprefix $(COV_DIR)/data/,$(addsuffix .dat,$(DV_TESTS)))
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	@awk -v min=$(COV_MIN) -v waivers=$(COV_WAIVERS) -v uncovered=$(COV_DIR)/uncovered.txt \
+	  "$$COV_PROGRAM" $(COV_DIR)/merged.dat; status=$$?; \
+	sort -t: -k1,1 -k2,2n -o $(COV_DIR)/uncovered.txt $(COV_DIR)/uncovered.txt 2>/dev/null; \
+	echo "annotated sources in $(COV_DIR)/annotated, points never reached in $(COV_DIR)/uncovered.txt"; \
+	exit $$status
