@@ -45,12 +45,14 @@ elab:
 	  check -assert"
 
 include dv/dv.mk
+include dv/coverage.mk
+include dv/v4.mk
 -include dv/unit/*.mk
 -include model/model.mk
 -include formal/formal.mk
 
 # Unit testbenches run with the top-level tests
-test: unit_allocator unit_csr
+test: unit_allocator unit_csr test-v4
 
 # Planted faults, each on a copy of the repository
 .PHONY: mutants

@@ -31,7 +31,7 @@ Testbench
        responses and latency
    * - dv/tb/plm_cmd_monitor.sv
      - command and completion transfers, held completions, the sweep and
-       ``stash_used``
+       the occupancy ports
    * - dv/tb/plm_tb_pkg.sv
      - the scoreboard
    * - dv/model/plm_ref_pkg.sv
@@ -40,6 +40,9 @@ Testbench
      - the route table and update stream generator
    * - dv/tb/plm_tb_cases.svh, dv/tb/plm_tb_tests.svh
      - the directed case reader and the coded tests
+   * - dv/tb/plm_tb_update_tests.svh
+     - the coded tests of the update path: completion and block reuse at
+       each slot phase, the worst-case slot table and the update rate
 
 The testbench is built twice. The full build uses the default parameters of
 plm_core. The small build sets PL1_DEPTH 64, PL2_DEPTH 128, RESULT_DEPTH 256 and
@@ -96,9 +99,17 @@ Checks
    * - sweep
      - ``init_busy`` falls after 65,536 to 65,600 advancing cycles, and
        ``stash_used`` is zero when it falls
-   * - stash occupancy
-     - ``stash_used`` changes only while a command is in flight or within
-       two cycles of its completion
+   * - bank occupancy
+     - ``stash_used`` and ``bank_entries`` change only while a command is in
+       flight or within two cycles of its completion, and both are zero when
+       the sweep ends
+   * - bank counts
+     - ``bank_entries[b] + stash_used[b]`` equals the number of live
+       /(25 + b) routes in the model, at quiet points of the random,
+       reset_random, stash, churn, slot_table and load tests
+   * - pool pointers
+     - ``pool_high_water`` never falls outside reset, and
+       ``pool_words_used`` never exceeds it
 
 Inserts that the design refuses with no space or bank full can only be
 judged in the tests that expect them (stash, nospace and churn). Those tests
@@ -126,6 +137,15 @@ We read doc/interface.rst as follows where it leaves room.
 - Bits 95 to 0 of the command prefix lie past every IPv4 length, so they are
   ignored like the bits past the length. The testbench fills them with random
   bits, and fills the host bits of generated commands too.
+- A quiet point is four advancing cycles after the last completion with no
+  command queued. By then every occupancy port has caught up, because the
+  pool counts follow a change one advancing cycle later.
+- The update slot is not a port, so the testbench takes it from
+  ``req_ready``. With ``resp_ready`` held high, the advancing cycle in
+  which ``req_ready`` is low is the slot, and the slot phase of a cycle is
+  the number of cycles since the last slot (0 to 3). This assumes that
+  ``req_ready`` is high in the other three advancing cycles even when no
+  request waits, as it is in the current RTL.
 - The slots of a command are counted in advancing cycles from its acceptance,
   or from the previous completion if that is later, to its completion,
   divided by four. The budget is 2^(16-L) + 96 slots with 2^(16-L) taken as
@@ -229,7 +249,8 @@ non-zero exit on the first fatal error or at its end if any check failed.
    * - random
      - full
      - 3,000 generated routes loaded and 3,000 mixed commands, lookups at 90
-       percent valid with the ready rates changed every thousand cycles, then
+       percent valid with the ready rates changed every thousand cycles, the
+       bank counts compared with the model after every 500 commands, then
        every live route looked up once
    * - latency
      - full
@@ -243,6 +264,31 @@ non-zero exit on the first fatal error or at its end if any check failed.
      - full
      - slots per command over 2,000 generated inserts and 2,000 mixed
        commands with lookups at full rate
+   * - completion_phases
+     - full
+     - an insert of 10.0.0.0/29, /20 or /24 into an empty table, the last
+       write of each being the root publish, started at each of the four
+       slot phases with ``resp_ready`` high. 10.0.0.1 is presented in the
+       cycle after the completion and must hit the new route. The /29 and
+       /20 are repeated with ``cpl_ready`` held low for one to four cycles,
+       so the completion is taken at every slot phase.
+   * - reuse_phases
+     - full
+     - 10.1.0.0/20 as the only route under 10.1.0.0/16, deleted, and
+       10.1.0.0/24 inserted straight after, with the delete started at each
+       slot phase and 10.1.0.1 presented in every accepting cycle. The
+       answers must go from the /20 to a miss to the /24 and never back.
+       Lookups read the root entry in the cycles just before and just after
+       each publish lands, for both commands.
+   * - slot_table
+     - full
+     - every row of the worst-case slot table in doc/architecture.rst,
+       each command measured alone with lookups at full rate
+   * - updates_full_rate
+     - full
+     - 1,000 generated routes, then 40,000 cycles of the mixed update stream
+       with a command always waiting and lookups at full rate with
+       ``resp_ready`` high
    * - stash
      - small
      - 24 /32, /29 and /28 routes that share one bucket pair: the first eight
@@ -264,10 +310,13 @@ non-zero exit on the first fatal error or at its end if any check failed.
 The ``load`` test is not part of ``make test`` because it runs for more than
 half an hour. It loads a generated table of ``+TABLE`` routes (512K by
 default) with lookups at full rate, looks up every route once and fails if
-any insert is refused. Its routes fall in ``+REGIONS`` /16 regions (one per 16
-routes by default), and the routes past /20 of a region in ``+BLOCKS`` /20
-blocks of it (4 by default). How tightly routes cluster decides how many trie
-nodes the table needs, and no document fixes it yet.
+any insert is refused. It then deletes a tenth of the routes, picked at
+random, inserts them again in another order and looks each one up, and fails
+if any of these commands is refused. The occupancy ports are reported after
+the load and again after the churn. The routes fall in ``+REGIONS`` /16
+regions (one per 16 routes by default), and the routes past /20 of a region
+in ``+BLOCKS`` /20 blocks of it (4 by default). How tightly routes cluster
+decides how many trie nodes the table needs, and no document fixes it yet.
 
 Measurements
 ------------
@@ -299,6 +348,11 @@ below are from the full build of the current RTL.
    * - update rate
      - commands divided by cycles over the slots test, at 425 MHz
      - 6.5 to 6.9 million per second
+   * - updates at full lookup rate
+     - accepted lookups per advancing cycle and completed commands per
+       cycle over the 40,000-cycle window of updates_full_rate
+     - 0.75 lookups per cycle, 64.3 cycles per command (6.61 million
+       updates per second)
    * - sweep
      - advancing cycles from reset release to ``init_busy`` low
      - 65,537 to 65,539
@@ -307,6 +361,100 @@ below are from the full build of the current RTL.
        for 2, 4, 8 and 16 blocks per region
      - none for 2 and 4 blocks (31 million cycles, every stash empty), no
        space from route 285,181 for 8 blocks and from route 194,910 for 16
+   * - occupancy after the full load
+     - the occupancy ports after the load test with 4 blocks, before and
+       after deleting and inserting again 52,428 routes (6.7 million cycles,
+       none refused)
+     - high water 25,047 of 65,536 PL1 nodes (38 percent), 130,544 of
+       180,224 PL2 nodes (72 percent, 130,560 after the churn) and 344,160 of
+       458,752 result words (75 percent). Words used 25,047, 129,120 and
+       328,227 both times. Banks hold 1,212 to 2,431 of 8,192 places (15 to
+       30 percent) and every stash is empty.
+
+Worst-case slots
+~~~~~~~~~~~~~~~~
+
+The slot_table test builds the state of each row of the slot table in
+doc/architecture.rst and measures that one command. Three /16 regions are
+set up first, with lookups into all of them running at full rate:
+
+- 10.20.0.0/16 gets one PL1 node with all 30 internal prefixes of /17 to /20
+  and long routes on 29 of its 30 hash positions, one route per position (a
+  /32 below each /17 position, a /31 below each /18 position and so on down
+  to a /29 below each /20 position). Its bucket holds 59 entries.
+- 10.21.0.0/16 gets 15 PL2 children below one PL1 node, one /24 in each.
+- 10.22.0.0/16 and 10.23.0.0/16 stay empty.
+
+The rows then run in the order below, each one leaving the state for the
+next. For example the long insert with the hash bit clear adds
+10.20.224.8/29 and brings the bucket to 60 entries, and the trie delete
+that follows takes it back to 59 by removing 10.20.240.0/20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Route
+     - Engine testbench (slots)
+     - Measured (slots)
+   * - long insert, hash bit clear, 60th entry of the node
+     - 10.20.224.8/29
+     - 73
+     - 69.50
+   * - trie delete, 60 to 59 entries
+     - 10.20.240.0/20
+     - 73
+     - 69.50
+   * - trie insert, 59 to 60 entries
+     - 10.20.240.0/20
+     - 73
+     - 69.50
+   * - long delete, last prefix under its position, node with 60 entries
+     - 10.20.224.8/29
+     - 82
+     - 77.75
+   * - long insert, hash bit set
+     - 10.20.0.24/29
+     - 31
+     - 13.00
+   * - 16-child array copy, insert
+     - 10.21.240.0/24
+     - 46
+     - 40.75
+   * - 16-child array copy, delete
+     - 10.21.240.0/24
+     - 45
+     - 40.00
+   * - long insert creating a PL2 dummy child in a 15-node array
+     - 10.21.240.128/25
+     - 47
+     - 41.00
+   * - long delete emptying a child of a 16-node array
+     - 10.21.240.128/25
+     - 52
+     - 46.25
+   * - long insert creating PL1 and PL2 dummy nodes
+     - 10.22.1.128/25
+     - 34
+     - 11.75
+   * - long delete cascading to the root entry
+     - 10.22.1.128/25
+     - 22
+     - 16.75
+   * - trie insert cascading to the root entry
+     - 10.23.0.0/20
+     - 16
+     - 9.25
+   * - trie delete cascading to the root entry
+     - 10.23.0.0/20
+     - 14
+     - 8.50
+
+Every row is within its budget of 2^(16-L) + 96 slots, and the test fails
+past it. The engine figures were taken with a bank place of 20 slots, while a
+place without cuckoo moves takes 3, so the long inserts here come in well
+below them. With at most 17 routes in a bank of 8,192 places, a cuckoo
+move is unlikely in any row.
 
 Running
 -------
@@ -362,7 +510,140 @@ so each one sees the table of the lines above it.
 Not covered
 -----------
 
-The AXI4-Lite register block, plm_ds and the IPv6 paths are not built yet and
-have no tests. Line and branch coverage is not collected yet. The full-size
-load runs only through ``make test-load``, and the high-water mark of each RAM
-is not visible at the ports, so the load reports refusals and stash use only.
+The AXI4-Lite register block, plm_ds and the IPv6 paths have no top-level
+tests yet. Line and branch coverage is not collected yet. The full-size load
+runs only through ``make test-load``.
+
+plm_v4 top-level tests
+----------------------
+The plm_v4 tests drive the top the way software and the line card would: lookups
+go straight to the lookup port, and every route command goes through the
+AXI4-Lite register block. The lookup driver, the lookup monitor, the scoreboard
+and the reference model are the ones of the plm_core testbench, so a response
+is judged exactly as it is there. Only the command side is new.
+
+Testbench
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - dv/tb/plm_v4_tb_top.sv
+     - clock, reset, plm_v4, the lookup driver and monitor, the command BFM,
+       background lookups and the reset and interrupt checks
+   * - dv/tb/plm_v4_tb_tests.svh
+     - common steps and the three tests
+   * - dv/tb/plm_axi_master.sv
+     - AXI4-Lite master with one queue per direction
+   * - dv/tb/plm_axi_cmd_bfm.sv
+     - route commands through the staging, push and pop registers
+
+The AXI master takes writes and reads into two queues and runs the write and
+read channels independently, as the slave allows. Every write carries its own
+gaps: an address gap and a data gap count the cycles each channel waits after
+the transfer starts, so address and data can come together, address first,
+data first, or both late. A queued transfer starts in the cycle after the
+previous response, which gives back-to-back traffic. ``BREADY`` and ``RREADY``
+follow set percentages. The master also checks the slave: no ready or response
+valid while ``rst_n`` is low, no write response before both beats of the write
+and not in their cycle, and no read data before the address.
+
+The command BFM instantiates the master, so the tests reach raw registers
+through ``u_commands.u_master``. A command is staged by writing only the
+staging registers that differ from the last staged value, then pushed. A push
+answered with SLVERR is retried. If nothing pops in the background, the BFM
+pops one completion before the retry, because a full completion FIFO stalls
+the core and the command FIFO would never drain. Completions are collected by
+reading CPL_POP, either from a background process with a random gap or when a
+test asks for it.
+
+The top has no ``req_family`` input, so every request is family 0, and the
+tests build only the full-size design. The top takes a SMALL parameter like the
+plm_core testbench, but none of these tests needs it.
+
+Versions at the top
+~~~~~~~~~~~~~~~~~~~
+
+The core handshakes are inside plm_v4, so the scoreboard counts a command as
+accepted when its push write returns OKAY and counts a completion when a pop
+returns it. A pop comes later than the completion at the core, which only
+widens the allowed range of table versions and stays sound. A push returns
+OKAY one or two cycles after the FIFO write, and the core cannot accept and
+apply a command in that time, so the upper bound holds in practice. Note that
+this is a reading, not a rule of doc/interface.rst.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - v4_axi_random
+     - 1500 generated routes loaded through AXI, then 1500 random inserts,
+       deletes and modifies with 5 % refused commands, at most 16 commands
+       outstanding, lookups at 90 % valid, random ``resp_ready`` and random
+       ``BREADY`` and ``RREADY``
+     - every response against the allowed versions, latency of 17 ready
+       cycles for every request, every completion status and tag, no push
+       refused, bank and pool registers against the model every 500
+       commands, error counters and STATUS_SEEN at the end, every route of
+       the model looked up once at the end
+   * - v4_axi_corners
+     - reset values in and after the sweep, writes with address and data
+       together, split and gapped, byte strobes, address bits 1 and 0,
+       writes to RO registers, reads of CMD_PUSH, back-to-back writes and
+       reads, reads beside writes, twelve unmapped offsets, the insert of the
+       register description, an empty pop, the CPL_AVAIL and PUSH_ERROR
+       interrupts, pushes with no pop until both FIFOs are full, every
+       status code that plm_core produces, long prefixes in every bank
+     - register values and responses, pool words 1, 31 and 63 on an empty
+       table, CPL_POP 0x80000042, a full push refused with SLVERR only once
+       both FIFOs hold 16, STATUS, ERROR.PUSH_FULL and IRQ_STATUS sticky
+       until cleared, the core stalled for 3000 cycles and every pushed
+       command completing afterwards, error counters, bank registers against
+       the model
+   * - v4_reset
+     - reset under lookup traffic and random updates, then reset 600 cycles
+       into a /4 insert, then short prefixes (/0 to /24) inserted and
+       deleted on the fresh table, with the /0 and /8 inserted and deleted
+       once more
+     - a write and two reads queued in reset are accepted in the first cycle
+       after it, STATUS reads 0x5 there and CPL_POP reads 0, ``irq`` low from
+       the cycle after reset is asserted, a /0 pushed in the sweep waits in
+       the FIFO and completes ok, a lookup held from the first cycle is
+       accepted at the first ``req_ready``, which comes 65,536 to 65,600
+       cycles after reset with ``resp_ready`` high, and every response and
+       status afterwards
+
+The commands of v4_axi_random come from the generator with lengths past /24
+weighted four times and lengths below /16 ten times, as in the plm_core
+random test.
+
+Running
+~~~~~~~
+
+``make test-v4`` builds the testbench under build/test_v4 (``DV4_BUILD``),
+runs the three tests and fails if one of them fails and is not listed in
+dv/known_failures.txt. Each test also has its own recipe of the same name
+(``make v4_reset``). The build takes about 1.5 minutes with eight jobs, and
+the runs of v4_axi_corners, v4_axi_random and v4_reset take about 2, 17
+and 36 seconds. ``make -j2 test-v4`` took 2.5 minutes from a clean build.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We read the register description as follows where it leaves room.
+
+- While ``rst_n`` is low, ``AWREADY``, ``WREADY``, ``ARREADY``, ``BVALID`` and
+  ``RVALID`` are low in every cycle, including the first cycle of reset.
+- A push can be refused while the completion FIFO still has room, simply
+  because the core is slower than the bus. The full-FIFO check therefore
+  waits until STATUS shows 16 commands and 16 completions before it counts the
+  refusal.
+- The interrupt check allows up to three cycles from the register write or
+  completion that changes ``IRQ_STATUS & IRQ_ENABLE``.

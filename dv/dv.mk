@@ -27,7 +27,8 @@ DV_RUN_FLAGS := +verilator+rand+reset+2
 
 # Tests: name, build, seed and arguments
 DV_CASES := default_route same_path shadow_delete cover_24 long_prefixes statuses block_reuse
-DV_TESTS := $(addprefix case_,$(DV_CASES)) reset reset_random random latency throughput slots stash nospace churn
+DV_TESTS := $(addprefix case_,$(DV_CASES)) reset reset_random random latency throughput slots \
+            completion_phases reuse_phases slot_table updates_full_rate stash nospace churn
 DV_SEED_reset := 5
 DV_SEED_reset_random := 8
 DV_SEED_random := 11
@@ -35,6 +36,10 @@ DV_SEED_latency := 3
 DV_SEED_throughput := 4
 DV_SEED_slots := 2
 DV_SEED_churn := 6
+DV_SEED_completion_phases := 12
+DV_SEED_reuse_phases := 13
+DV_SEED_slot_table := 14
+DV_SEED_updates_full_rate := 15
 DV_ARGS_load := +MAX_CYCLES=100000000
 
 dv_build_of = $(if $(filter stash nospace churn,$(1)),small,full)

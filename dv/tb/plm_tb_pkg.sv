@@ -49,6 +49,12 @@ package plm_tb_pkg;
     cmd_t         last_command;
 
     int unsigned  status_count             [        8];
+    int unsigned  bank_checks;
+    real          last_slots;
+
+    // Answers of every response, in order, while record_answers is set
+    bit           record_answers;
+    cand_t        answers                  [        $];
 
     // Slots per command, by prefix length
     bit           measure_slots;
@@ -90,6 +96,8 @@ package plm_tb_pkg;
       cycles_min = 64'h7fff_ffff_ffff_ffff;
       cycles_max = 0;
       foreach (status_count[i]) status_count[i] = 0;
+      bank_checks = 0;
+      answers.delete();
       foreach (slot_commands[len]) begin
         slot_commands[len] = 0;
         slot_max[len] = 0.0;
@@ -161,6 +169,7 @@ package plm_tb_pkg;
       observed.hit = hit;
       observed.nh  = nh;
       observed.len = len;
+      if (record_answers) answers.push_back(observed);
       last_version = accepted_commands - ((last_command_cycle == cycle) ? 1 : 0);
       if (last_version < lookup.first_version) last_version = lookup.first_version;
       if (!model.allowed(
@@ -284,11 +293,12 @@ package plm_tb_pkg;
       end
 
       // A command starts when it is accepted or when the one before completes
+      start = command.advances;
+      if (start < last_completion_advances) start = last_completion_advances;
+      slots = real'(advances - start) / 4.0;
+      last_slots = slots;
       if (measure_slots && command.cmd.len <= MAX_LEN) begin
-        len   = command.cmd.len;
-        start = command.advances;
-        if (start < last_completion_advances) start = last_completion_advances;
-        slots = real'(advances - start) / 4.0;
+        len = command.cmd.len;
         slot_commands[len]++;
         slot_sum[len] += slots;
         if (slots > slot_max[len]) slot_max[len] = slots;

@@ -210,6 +210,7 @@ task automatic test_reset_random();
 
     // Every route of the old table must be gone
     check_live_routes();
+    check_bank_counts($sformatf("after reset %0d", round));
   end
 endtask
 
@@ -224,9 +225,16 @@ task automatic test_random();
   u_commands.valid_percent = 80;
   start_gen_traffic(90, 70);
   vary_backpressure = 1;
-  load_table(table_size);
-  run_updates(updates, table_size, 5);
-  wait_commands();
+
+  // Bank counts are compared at a quiet point every 500 commands
+  for (int unsigned sent = 0; sent < table_size; sent += 500) begin
+    load_table((table_size - sent < 500) ? table_size - sent : 500);
+    check_bank_counts($sformatf("load, %0d commands", board.completions));
+  end
+  for (int unsigned sent = 0; sent < updates; sent += 500) begin
+    run_updates((updates - sent < 500) ? updates - sent : 500, table_size, 5);
+    check_bank_counts($sformatf("updates, %0d commands", board.completions));
+  end
   vary_backpressure = 0;
   u_lookups.ready_percent = 100;
   u_commands.ready_percent = 100;
@@ -235,9 +243,21 @@ task automatic test_random();
       "MEASURE random: %0d routes live, %0d lookups checked, statuses ok %0d exists %0d notfound %0d bad %0d",
       board.model.size(), board.responses, board.status_count[ST_OK], board.status_count[ST_EXISTS],
       board.status_count[ST_NOT_FOUND], board.status_count[ST_BAD_CMD]);
+  $display(
+      "MEASURE random: bank counts compared with the model at %0d quiet points, %0d long routes live",
+      board.bank_checks, long_routes());
   $display("MEASURE latency under random backpressure: min %0d max %0d ready cycles",
            board.latency_min, board.latency_max);
 endtask
+
+function automatic int unsigned long_routes();
+  int unsigned count;
+  count = 0;
+  for (int unsigned len = V4_BANK_FIRST_LEN; len <= MAX_LEN; len++) begin
+    count += board.model.count_by_len[len];
+  end
+  return count;
+endfunction
 
 // Latency in ready cycles under random backpressure, then in cycles at full rate
 task automatic test_latency();
@@ -398,6 +418,7 @@ task automatic fill_bank(int unsigned bank, bit [31:0] base, int unsigned base_l
   end
   insert_route(len, keys[PAIR_PLACES+STASH_DEPTH], 999, ST_BANK_FULL);
   check_stash(bank, STASH_DEPTH, STASH_DEPTH, "after bank full");
+  check_bank_counts("after bank full");
 
   source = SOURCE_NONE;
   wait_lookups();
@@ -537,6 +558,7 @@ task automatic churn_pass(bit traffic, int unsigned count, ref status_e statuses
   vary_backpressure = 0;
   u_lookups.ready_percent = 100;
   check_live_routes();
+  check_bank_counts(traffic ? "churn with lookups" : "churn without lookups");
 endtask
 
 task automatic test_churn();
@@ -582,9 +604,121 @@ task automatic test_churn();
   end
 endtask
 
-// Generated table of full size, loaded at full command rate
+// Advancing cycles, so that the occupancy ports have caught up
+task automatic wait_advances(int unsigned count);
+  longint start;
+  longint first_cycle;
+  start = board.advances;
+  first_cycle = cycle;
+  while (board.advances - start < count) begin
+    @(posedge clk);
+    if (cycle - first_cycle > COMMAND_TIMEOUT) fail_now("pipeline did not advance");
+  end
+endtask
+
+// Bucket entries and stash entries of each bank against the live long routes
+task automatic check_bank_counts(string where);
+  int unsigned used;
+  wait_commands();
+  wait_advances(4);
+  for (int unsigned bank = 0; bank < V4_BANKS; bank++) begin
+    used = bank_entries[bank] + stash_used[bank];
+    if (used != board.model.count_by_len[V4_BANK_FIRST_LEN+bank])
+      board.error(cycle, $sformatf(
+                  "%s: /%0d bank holds %0d entries and %0d in the stash, model has %0d routes",
+                  where,
+                  V4_BANK_FIRST_LEN + bank,
+                  bank_entries[bank],
+                  stash_used[bank],
+                  board.model.count_by_len[V4_BANK_FIRST_LEN+bank]
+                  ));
+  end
+  board.bank_checks++;
+endtask
+
+task automatic report_occupancy(string label);
+  int unsigned depth[3];
+  string name[3];
+  int unsigned places;
+  int unsigned high_water;
+  int unsigned words_used;
+  int unsigned entries;
+  int unsigned stash;
+  depth  = '{PL1_DEPTH, PL2_DEPTH, RESULT_DEPTH};
+  name   = '{"PL1", "PL2", "result"};
+  places = 2 * BUCKET_WAYS * BANK_BUCKETS;
+  wait_commands();
+  wait_advances(4);
+  for (int pool = 0; pool < 3; pool++) begin
+    high_water = pool_high_water[pool];
+    words_used = pool_words_used[pool];
+    $display("MEASURE %s: %-6s high water %7d (%5.1f%%), words used %7d (%5.1f%%) of %0d", label,
+             name[pool], high_water, 100.0 * high_water / depth[pool], words_used,
+             100.0 * words_used / depth[pool], depth[pool]);
+  end
+  for (int unsigned bank = 0; bank < V4_BANKS; bank++) begin
+    entries = bank_entries[bank];
+    stash   = stash_used[bank];
+    $display("MEASURE %s: /%0d bank entries %5d of %0d (%4.1f%%), stash %2d of %0d, routes %0d",
+             label, V4_BANK_FIRST_LEN + bank, entries, places, 100.0 * entries / places, stash,
+             STASH_DEPTH, board.model.count_by_len[V4_BANK_FIRST_LEN+bank]);
+  end
+endtask
+
+// A key inside every listed route
+task automatic check_routes(const ref route_t routes[$]);
+  source = SOURCE_NONE;
+  wait_lookups();
+  foreach (routes[i]) begin
+    u_lookups.send({
+                   routes[i].prefix | ($urandom & (32'hffff_ffff >> routes[i].len)),
+                   $urandom,
+                   $urandom,
+                   $urandom
+                   }, 0);
+    if (u_lookups.queued() > 16) @(posedge clk);
+  end
+  wait_lookups();
+endtask
+
+// Delete a shuffled tenth of the live routes, then insert them again in
+// another order
+task automatic churn_tenth(output int unsigned count);
+  route_t routes[$];
+  int unsigned index;
+  route_t route;
+
+  count = gen.live.size() / 10;
+  for (int unsigned i = 0; i < count; i++) begin
+    index = gen.below(gen.live.size());
+    route = gen.live[index];
+    gen.remove_live(index);
+    routes.push_back(route);
+    u_commands.send(gen.make_cmd(OP_DELETE, route.len, route.prefix, '0));
+    wait_queue(4);
+  end
+
+  for (int unsigned i = count; i > 1; i--) begin
+    index = gen.below(i);
+    route = routes[i-1];
+    routes[i-1] = routes[index];
+    routes[index] = route;
+  end
+  foreach (routes[i]) begin
+    gen.add_live(routes[i]);
+    u_commands.send(gen.make_cmd(OP_INSERT, routes[i].len, routes[i].prefix, routes[i].nh));
+    wait_queue(4);
+  end
+  wait_commands();
+  check_routes(routes);
+endtask
+
+// Generated table of full size, loaded at full command rate, then a tenth of
+// it deleted and inserted again
 task automatic test_load();
   int unsigned table_size;
+  int unsigned churned;
+  longint start;
   table_size = plusarg_or("TABLE", 524288);
   gen = new(64'(seed), plusarg_or("REGIONS", table_size / 16), plusarg_or("BLOCKS", 4));
   start_gen_traffic(100, 100);
@@ -594,12 +728,18 @@ task automatic test_load();
   $display("MEASURE load: %0d routes, statuses ok %0d, no space %0d, bank full %0d, %0d cycles",
            board.model.size(), board.status_count[ST_OK], board.status_count[ST_NO_SPACE],
            board.status_count[ST_BANK_FULL], cycle);
-  for (int unsigned bank = 0; bank < V4_BANKS; bank++)
-    $display(
-        "MEASURE load: /%0d routes %0d, stash_used %0d",
-        V4_BANK_FIRST_LEN + bank,
-        board.model.count_by_len[bank+V4_BANK_FIRST_LEN],
-        stash_used[bank]
-    );
+  report_occupancy("load");
+  check_bank_counts("after the load");
   if (board.status_count[ST_OK] != table_size) board.error(cycle, "commands refused in the load");
+
+  start = cycle;
+  start_gen_traffic(100, 100);
+  churn_tenth(churned);
+  $display(
+      "MEASURE churn: %0d routes deleted and inserted again, statuses ok %0d of %0d, %0d cycles",
+      churned, board.status_count[ST_OK] - table_size, 2 * churned, cycle - start);
+  report_occupancy("churn");
+  check_bank_counts("after the churn");
+  if (board.status_count[ST_OK] != table_size + 2 * churned)
+    board.error(cycle, "commands refused in the churn");
 endtask

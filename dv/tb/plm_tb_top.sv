@@ -12,33 +12,43 @@ module plm_tb_top;
   localparam int unsigned SMALL_RESULT_DEPTH = 256;
   localparam int unsigned SMALL_BANK_BUCKETS = 4;
 
+  // RAM depths of the build, for the occupancy reports
+  localparam int unsigned PL1_DEPTH = SMALL ? SMALL_PL1_DEPTH : 65536;
+  localparam int unsigned PL2_DEPTH = SMALL ? SMALL_PL2_DEPTH : 180224;
+  localparam int unsigned RESULT_DEPTH = SMALL ? SMALL_RESULT_DEPTH : 458752;
+  localparam int unsigned BANK_BUCKETS = SMALL ? SMALL_BANK_BUCKETS : 1024;
+  localparam int unsigned BANK_ENTRIES_W = 17;
+
   localparam longint SWEEP_ADVANCES = 65536;
   localparam longint SWEEP_SLACK = 64;
   localparam longint COMMAND_TIMEOUT = 1_000_000;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  longint                               cycle;
+  logic                                      clk;
+  logic                                      rst_n;
+  longint                                    cycle;
 
-  logic                                 req_valid;
-  logic                                 req_ready;
-  logic   [   KEY_W-1:0]                req_key;
-  logic                                 req_family;
-  logic   [   TAG_W-1:0]                req_tag;
-  logic                                 resp_valid;
-  logic                                 resp_ready;
-  logic   [   TAG_W-1:0]                resp_tag;
-  logic                                 resp_hit;
-  logic   [    NH_W-1:0]                resp_nh;
-  logic   [   LEN_W-1:0]                resp_len;
-  logic                                 cmd_valid;
-  logic                                 cmd_ready;
-  cmd_t                                 cmd;
-  logic                                 cpl_valid;
-  logic                                 cpl_ready;
-  cpl_t                                 cpl;
-  logic                                 init_busy;
-  logic   [V4_BANKS-1:0][STASH_IDX_W:0] stash_used;
+  logic                                      req_valid;
+  logic                                      req_ready;
+  logic   [   KEY_W-1:0]                     req_key;
+  logic                                      req_family;
+  logic   [   TAG_W-1:0]                     req_tag;
+  logic                                      resp_valid;
+  logic                                      resp_ready;
+  logic   [   TAG_W-1:0]                     resp_tag;
+  logic                                      resp_hit;
+  logic   [    NH_W-1:0]                     resp_nh;
+  logic   [   LEN_W-1:0]                     resp_len;
+  logic                                      cmd_valid;
+  logic                                      cmd_ready;
+  cmd_t                                      cmd;
+  logic                                      cpl_valid;
+  logic                                      cpl_ready;
+  cpl_t                                      cpl;
+  logic                                      init_busy;
+  logic   [V4_BANKS-1:0][     STASH_IDX_W:0] stash_used;
+  logic   [         2:0][       RES_PTR_W:0] pool_high_water;
+  logic   [         2:0][       RES_PTR_W:0] pool_words_used;
+  logic   [V4_BANKS-1:0][BANK_ENTRIES_W-1:0] bank_entries;
 
   initial begin
     clk   = 0;
@@ -58,51 +68,57 @@ module plm_tb_top;
         .RESULT_DEPTH(SMALL_RESULT_DEPTH),
         .BANK_BUCKETS(SMALL_BANK_BUCKETS)
     ) u_core (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req_valid (req_valid),
-        .req_ready (req_ready),
-        .req_key   (req_key),
-        .req_family(req_family),
-        .req_tag   (req_tag),
-        .resp_valid(resp_valid),
-        .resp_ready(resp_ready),
-        .resp_tag  (resp_tag),
-        .resp_hit  (resp_hit),
-        .resp_nh   (resp_nh),
-        .resp_len  (resp_len),
-        .cmd_valid (cmd_valid),
-        .cmd_ready (cmd_ready),
-        .cmd       (cmd),
-        .cpl_valid (cpl_valid),
-        .cpl_ready (cpl_ready),
-        .cpl       (cpl),
-        .init_busy (init_busy),
-        .stash_used(stash_used)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .req_valid      (req_valid),
+        .req_ready      (req_ready),
+        .req_key        (req_key),
+        .req_family     (req_family),
+        .req_tag        (req_tag),
+        .resp_valid     (resp_valid),
+        .resp_ready     (resp_ready),
+        .resp_tag       (resp_tag),
+        .resp_hit       (resp_hit),
+        .resp_nh        (resp_nh),
+        .resp_len       (resp_len),
+        .cmd_valid      (cmd_valid),
+        .cmd_ready      (cmd_ready),
+        .cmd            (cmd),
+        .cpl_valid      (cpl_valid),
+        .cpl_ready      (cpl_ready),
+        .cpl            (cpl),
+        .init_busy      (init_busy),
+        .stash_used     (stash_used),
+        .pool_high_water(pool_high_water),
+        .pool_words_used(pool_words_used),
+        .bank_entries   (bank_entries)
     );
   end else begin : g_full
     plm_core u_core (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req_valid (req_valid),
-        .req_ready (req_ready),
-        .req_key   (req_key),
-        .req_family(req_family),
-        .req_tag   (req_tag),
-        .resp_valid(resp_valid),
-        .resp_ready(resp_ready),
-        .resp_tag  (resp_tag),
-        .resp_hit  (resp_hit),
-        .resp_nh   (resp_nh),
-        .resp_len  (resp_len),
-        .cmd_valid (cmd_valid),
-        .cmd_ready (cmd_ready),
-        .cmd       (cmd),
-        .cpl_valid (cpl_valid),
-        .cpl_ready (cpl_ready),
-        .cpl       (cpl),
-        .init_busy (init_busy),
-        .stash_used(stash_used)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .req_valid      (req_valid),
+        .req_ready      (req_ready),
+        .req_key        (req_key),
+        .req_family     (req_family),
+        .req_tag        (req_tag),
+        .resp_valid     (resp_valid),
+        .resp_ready     (resp_ready),
+        .resp_tag       (resp_tag),
+        .resp_hit       (resp_hit),
+        .resp_nh        (resp_nh),
+        .resp_len       (resp_len),
+        .cmd_valid      (cmd_valid),
+        .cmd_ready      (cmd_ready),
+        .cmd            (cmd),
+        .cpl_valid      (cpl_valid),
+        .cpl_ready      (cpl_ready),
+        .cpl            (cpl),
+        .init_busy      (init_busy),
+        .stash_used     (stash_used),
+        .pool_high_water(pool_high_water),
+        .pool_words_used(pool_words_used),
+        .bank_entries   (bank_entries)
     );
   end
 
@@ -143,18 +159,23 @@ module plm_tb_top;
       .resp_len  (resp_len)
   );
 
-  plm_cmd_monitor u_cmd_monitor (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cycle     (cycle),
-      .init_busy (init_busy),
-      .cmd_valid (cmd_valid),
-      .cmd_ready (cmd_ready),
-      .cmd       (cmd),
-      .cpl_valid (cpl_valid),
-      .cpl_ready (cpl_ready),
-      .cpl       (cpl),
-      .stash_used(stash_used)
+  plm_cmd_monitor #(
+      .ENTRIES_W(BANK_ENTRIES_W)
+  ) u_cmd_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cycle          (cycle),
+      .init_busy      (init_busy),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd            (cmd),
+      .cpl_valid      (cpl_valid),
+      .cpl_ready      (cpl_ready),
+      .cpl            (cpl),
+      .stash_used     (stash_used),
+      .pool_high_water(pool_high_water),
+      .pool_words_used(pool_words_used),
+      .bank_entries   (bank_entries)
   );
 
   // Background lookups
@@ -348,6 +369,7 @@ module plm_tb_top;
 
   `include "plm_tb_cases.svh"
   `include "plm_tb_tests.svh"
+  `include "plm_tb_update_tests.svh"
 
   initial begin
     board = new();
@@ -362,18 +384,22 @@ module plm_tb_top;
     wait_init();
 
     case (test_name)
-      "case":         test_case();
-      "reset":        test_reset();
-      "reset_random": test_reset_random();
-      "random":       test_random();
-      "latency":      test_latency();
-      "throughput":   test_throughput();
-      "slots":        test_slots();
-      "stash":        test_stash();
-      "nospace":      test_no_space();
-      "churn":        test_churn();
-      "load":         test_load();
-      default:        fail_now($sformatf("unknown test %s", test_name));
+      "case":              test_case();
+      "reset":             test_reset();
+      "reset_random":      test_reset_random();
+      "random":            test_random();
+      "latency":           test_latency();
+      "throughput":        test_throughput();
+      "slots":             test_slots();
+      "stash":             test_stash();
+      "nospace":           test_no_space();
+      "churn":             test_churn();
+      "load":              test_load();
+      "completion_phases": test_completion_phases();
+      "reuse_phases":      test_reuse_phases();
+      "slot_table":        test_slot_table();
+      "updates_full_rate": test_updates_full_rate();
+      default:             fail_now($sformatf("unknown test %s", test_name));
     endcase
 
     source = SOURCE_NONE;
