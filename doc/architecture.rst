@@ -370,6 +370,18 @@ refilled before ordinary allocations are served, largest class first. An
 allocation that finds no block waits for the hold-back queue to drain before
 it fails, and a delete never fails.
 
+Register block
+--------------
+
+plm_csr is the AXI4-Lite slave of the plm_v4 top. Software builds a command
+in staging registers and pushes it into a 16-entry command FIFO in front of
+the update engine. Completions collect in a 16-entry completion FIFO that a
+read of the pop register drains. A full completion FIFO stalls the engine,
+and a push to a full command FIFO is answered with SLVERR and sets a sticky
+error bit. The block also counts failed commands per status, mirrors the
+occupancy outputs of plm_core and raises a level interrupt. Its registers are
+specified in doc/interface.rst.
+
 Reset and initialization
 ------------------------
 

@@ -94,14 +94,32 @@ lines. CI runs the test command above. `make test-load`, `make model`,
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Latency in ready cycles, every lookup | at most 20, maximum equal to minimum | 16, minimum 16 and maximum 16 under random backpressure | `make test` (latency) |
-| Lookups accepted per cycle at full input rate | 3 in 4 (318.75 M/s at 425 MHz) | 0.7500 with commands running | `make test` (throughput) |
-| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.5 M to 6.9 M | `make test` (slots) |
-| Slots per command | at most 2^(16-L) + 96 | /24: 42.75 of 96, /25: 43.75 of 96, /8: 261.75 of 352, /0: 65,540.5 of 65,632 | `make test` (slots) |
-| Full-size load, shuffled | 512K routes, none rejected | 524,288 accepted, none rejected, stashes empty | `make test-load` |
+| Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s | `make test` (updates_full_rate) |
+| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.61 M with lookups at full rate, 6.5 M to 6.9 M in `slots` | `make test` (updates_full_rate, slots) |
+| Slots per command, generated stream | at most 2^(16-L) + 96 | /24: 42.75 of 96, /25: 43.75 of 96, /8: 261.75 of 352, /0: 65,540.5 of 65,632 | `make test` (slots) |
+| Slots per command, worst-case rows | at most 96 above /16 | worst row 77.75 (last long prefix under a 60-entry node) | `make test` (slot_table) |
+| Full-size load, shuffled, then 10% churn | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 38%, PL2 72%, result 75%; banks 15% to 30% full, stashes empty | `make test-load` |
 | Initialization sweep | | 65,537 to 65,539 advancing cycles | `make test` (reset) |
-| Synthesis, full size | | 246,338 cells, 1,049 macros | `make synth` |
+| RTL line and branch coverage | 90% | 96.5% lines, 98.1% branches (plm_core units) | `make coverage` |
+| Synthesis, full-size plm_core | | 246,338 cells, 1,049 macros | `make synth` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | +767 ps (+899 ps register to register) | `make synth` |
+| Response order and latency proof | proved | k-induction, depth 4 | `make formal` |
+| Hold-back proof | proved | bounded, depth 20 (18 with a free advance) | `make formal` |
 | Protocol models | no error | 1.77 M and 13.4 M states, no error | `make model` |
 
 ## Known issues
 
+- The IPv6 stages and the plm_ds top are not built, so design review findings 2 and 8 have no test yet.
+- Timing is known only from synthesis with pre-placement buffering. There is no placement, clock tree or wire parasitics, reset paths are excluded, and `make pnr` does not exist yet.
+- The result RAM stores 40-bit words in two 39-bit macro columns, so about 220 of its 448 macros is unused width.
+- Full-size capacity depends on how the generator clusters routes. With 4 /20 blocks per /16 region the full table loads; with 8 per region the node and result RAMs run out at route 285,181. The RAM sizes have not yet been set from the generator's high-water marks with 20% headroom.
+- That a delete never answers no space rests on the reserve blocks. It is argued and tested at small sizes (`nospace`), not proved.
+- The hold-back proof is bounded at depth 20 (18 with a free advance) at small sizes. No liveness property is proved.
+- Mutants and coverage run outside CI because of their run time (about 45 and 10 minutes), so the units' mutant shares have not joined CI yet.
+- Mutant survivors of the first run: M01, M04 and M05 (spurious read-data valid on a trie RAM port; exact read-valid checks were added to the checkers after they ran, and they were not re-run), M20 (a hash count that counts up on delete; answers stay right but emptied nodes are never freed, and no test checks that occupancy returns to its empty value after every route is deleted) and M22 (the bucket-pair-full test of the bank unit; no top-level test fills a bank far enough).
+- The cuckoo displacement writes are not reached by the top-level tests (a line coverage gap in plm_update_bank). They were exercised only by the bank unit's own testbench, which is not in the repository.
+- The top-level testbench is built with -Wno-lint -Wno-style and has not been linted with -Wall.
+- The Murphi models were written alongside the update engine RTL rather than before it. Their two findings (completion and free only after the slot that takes the write) were checked against the RTL, which already met them, and became the tests `completion_phases` and `reuse_phases`.
+- plm_update_engine.sv is 977 lines, about 560 of them logic.
+- `pool_words_used` trails an allocation or release by one advancing cycle.
+- The specification does not say whether the core can take a command from the command FIFO before the push that queued it returns OKAY. The plm_v4 tests assume it cannot.
