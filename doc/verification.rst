@@ -106,7 +106,8 @@ Checks
    * - bank counts
      - ``bank_entries[b] + stash_used[b]`` equals the number of live
        /(25 + b) routes in the model, at quiet points of the random,
-       reset_random, stash, churn, slot_table and load tests
+       reset_random, stash, churn, slot_table, drain_empty, bank_fill and
+       load tests
    * - pool pointers
      - ``pool_high_water`` never falls outside reset, and
        ``pool_words_used`` never exceeds it
@@ -289,6 +290,15 @@ non-zero exit on the first fatal error or at its end if any check failed.
      - 1,000 generated routes, then 40,000 cycles of the mixed update stream
        with a command always waiting and lookups at full rate with
        ``resp_ready`` high
+   * - drain_empty
+     - full
+     - about 420 random routes of every length from /0 to /32, the long ones
+       half under eight shared /24 positions and half spread over 10.0.0.0/8,
+       inserted and then deleted in another order with lookups running. Once
+       the table is quiet again ``pool_words_used`` must equal its value after
+       the first command (1, 31 and 63, the reserve blocks) and every
+       ``bank_entries`` and ``stash_used`` must be zero, so a node, bucket or
+       hash count that is never released shows up here
    * - stash
      - small
      - 24 /32, /29 and /28 routes that share one bucket pair: the first eight
@@ -306,6 +316,14 @@ non-zero exit on the first fatal error or at its end if any check failed.
      - 3,000 mixed commands near the capacity of the small build, once with
        lookups and backpressure and once without, with the same statuses both
        times
+   * - bank_fill
+     - small
+     - distinct random /28 routes in one /20 until the /28 bank reports bank
+       full or 29 of its 32 bucket places are taken. With four buckets per
+       sub-table the bank has to move entries between buckets well before
+       that point. Every route is looked up, every
+       second one is deleted and all are looked up again, and the bank must
+       count zero after the rest are deleted
 
 The ``load`` test is not part of ``make test`` because it runs for more than
 half an hour. It loads a generated table of ``+TABLE`` routes (512K by

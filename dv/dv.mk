@@ -28,7 +28,8 @@ DV_RUN_FLAGS := +verilator+rand+reset+2
 # Tests: name, build, seed and arguments
 DV_CASES := default_route same_path shadow_delete cover_24 long_prefixes statuses block_reuse
 DV_TESTS := $(addprefix case_,$(DV_CASES)) reset reset_random random latency throughput slots \
-            completion_phases reuse_phases slot_table updates_full_rate stash nospace churn
+            completion_phases reuse_phases slot_table updates_full_rate stash nospace churn \
+            drain_empty bank_fill
 DV_SEED_reset := 5
 DV_SEED_reset_random := 8
 DV_SEED_random := 11
@@ -40,9 +41,12 @@ DV_SEED_completion_phases := 12
 DV_SEED_reuse_phases := 13
 DV_SEED_slot_table := 14
 DV_SEED_updates_full_rate := 15
+DV_SEED_drain_empty := 16
+DV_SEED_bank_fill := 17
+DV_ARGS_drain_empty := +MAX_CYCLES=8000000
 DV_ARGS_load := +MAX_CYCLES=100000000
 
-dv_build_of = $(if $(filter stash nospace churn,$(1)),small,full)
+dv_build_of = $(if $(filter stash nospace churn bank_fill,$(1)),small,full)
 dv_seed_of = $(or $(DV_SEED_$(1)),1)
 dv_args_of = $(if $(filter case_%,$(1)),+TEST=case +CASE=dv/tests/cases/$(patsubst case_%,%,$(1)).txt,+TEST=$(1)) $(DV_ARGS_$(1))
 

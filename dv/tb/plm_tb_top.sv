@@ -370,6 +370,7 @@ module plm_tb_top;
   `include "plm_tb_cases.svh"
   `include "plm_tb_tests.svh"
   `include "plm_tb_update_tests.svh"
+  `include "plm_tb_fill_tests.svh"
 
   initial begin
     board = new();
@@ -399,6 +400,8 @@ module plm_tb_top;
       "reuse_phases":      test_reuse_phases();
       "slot_table":        test_slot_table();
       "updates_full_rate": test_updates_full_rate();
+      "drain_empty":       test_drain_empty();
+      "bank_fill":         test_bank_fill();
       default:             fail_now($sformatf("unknown test %s", test_name));
     endcase
 
