@@ -50,7 +50,7 @@ for id in "${ids[@]}"; do
 
   # Build errors and wall-clock time-outs are not kills
   case "$test" in
-    stash | nospace | churn) build=small ;;
+    stash | nospace | churn | bank_fill) build=small ;;
     *) build=full ;;
   esac
   if ! make -C "$copy" -s DV_BUILD=build/test "build/test/$build/Vplm_tb_top" \
