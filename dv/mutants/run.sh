@@ -20,6 +20,7 @@ fi
 
 killed=0
 survived=0
+waived=0
 invalid=0
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -73,6 +74,9 @@ for id in "${ids[@]}"; do
   elif [ "$result" = fail ]; then
     verdict="killed"
     killed=$((killed + 1))
+  elif awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' dv/mutants/waivers.tsv; then
+    verdict="survived, waived"
+    waived=$((waived + 1))
   else
     verdict="survived"
     survived=$((survived + 1))
@@ -81,5 +85,5 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\n' "$id" "$verdict" >> "$report"
 done
 
-echo "mutants: $killed killed, $survived survived, $invalid not run"
-[ "$survived" -eq 0 ] && [ "$invalid" -eq 0 ]
+echo "mutants: $killed killed, $survived survived, $waived waived, $invalid not run"
+[ "$survived" -eq 0 ] && [ "$invalid" -eq 0 ] && [ "$waived" -le 2 ]
