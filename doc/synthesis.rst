@@ -24,7 +24,7 @@ Size
    * - Item
      - Count
    * - standard cells
-     - 246,338
+     - 247,651
    * - fakeram7_2048x39 macros
      - 1,049
 
@@ -66,52 +66,43 @@ about 220 macros.
 Timing at 425 MHz (2,353 ps), slow corner
 -----------------------------------------
 
-The worst setup slack over the whole design is +767 ps, on the path from the
+The worst setup slack over the whole design is +799 ps, on the path from the
 stash valid flops to the ``stash_used`` output port. The worst
-register-to-register path has +899 ps, from the cuckoo walk level in
-plm_update_bank to the bank port write data.
+register-to-register path has +928 ps, from the victim LFSR of
+plm_update_bank to a bank port address.
 
 .. list-table::
    :header-rows: 1
 
    * - Paths ending in
-     - Worst path end
      - Slack (ps)
    * - plm_update_bank
-     - bank port write data
-     - 899
+     - 928
    * - plm_update_engine
-     - PL1 node register
-     - 988
-   * - plm_allocator
-     - PL2 pool port address
-     - 1,027
+     - 1,037
    * - plm_trie_walker
-     - PL2 hash bitmap after the node read
-     - 1,028
+     - 1,077
+   * - plm_allocator
+     - 1,101
    * - plm_update_expand
-     - run scan word
-     - 1,156
+     - 1,106
    * - plm_resolver
-     - response next hop
      - 1,289
    * - plm_frontend
-     - accept count
      - 1,367
    * - plm_hash_probe
-     - bank macro write enable
-     - 1,463
+     - 1,411
    * - plm_segment
-     - root macro chip enable
-     - 1,607
+     - 1,620
 
-The paths the plan singled out were looked at in the report. The popcount and
-child pointer add of a trie level has about 1,028 ps of slack. The bucket and
-stash compares fit within the bank stage. The worst path out of a macro (a
-PL2 macro read through the tile select into the allocator's list head) has
-1,122 ps. The advance flop reaches its loads through five buffer levels and
-the ready output with 1,221 ps to spare. The RAM address and chip enable
-fanout to up to 448 macros is buffered and met, and the longest-candidate
-select in the resolver has 1,289 ps. None of these needed a
-change. The margin left for wires after placement is not known, so the real
-check is ``make pnr``, which does not exist yet.
+The paths the plan singled out were looked at in the report. Every path of the
+trie walker, which holds the popcount and child pointer add, has at least
+1,077 ps of slack. The bucket and stash compares fit within the bank stage,
+where every path has at least 1,411 ps. The worst path out of a macro,
+through the tile select, has 1,112 ps. The worst path from the advance flop
+through its buffer tree has 1,265 ps. The RAM address and chip enable fanout
+to up to 448 macros is buffered and met, and every resolver path, the
+longest-candidate select included, has at least 1,289 ps. The update
+engine's control has at least 1,037 ps. None of these needed a change. The
+margin left for wires after placement is not known, so the real check is
+``make pnr``, which does not exist yet.

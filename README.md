@@ -82,7 +82,7 @@ Test command: `make lint elab test formal`
 | `make formal` | SymbiYosys proofs of response order and latency and of hold-back, and their SVA in Verilator |
 | `make test-load` | full-size load of 524,288 generated routes with lookups running (about 35 minutes) |
 | `make model` | the Murphi models with rumur (about 2 minutes) |
-| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (about 45 minutes on 8 cores) |
+| `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (about 70 minutes on 8 cores) |
 | `make synth` | full-size synthesis in the OpenROAD flow and slow-corner timing (about 15 minutes) |
 
 Lint waivers, each with its reason, are in the Makefile and next to their
@@ -101,11 +101,12 @@ lines. CI runs the test command above. `make test-load`, `make model`,
 | Full-size load, shuffled, then 10% churn | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 38%, PL2 72%, result 75%; banks 15% to 30% full, stashes empty | `make test-load` |
 | Initialization sweep | | 65,537 to 65,539 advancing cycles | `make test` (reset) |
 | RTL line and branch coverage | 90% | 96.5% lines, 98.1% branches (plm_core units) | `make coverage` |
-| Synthesis, full-size plm_core | | 246,338 cells, 1,049 macros | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | +767 ps (+899 ps register to register) | `make synth` |
+| Synthesis, full-size plm_core | | 247,651 cells, 1,049 macros | `make synth` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | +799 ps (+928 ps register to register) | `make synth` |
 | Response order and latency proof | proved | k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved | bounded, depth 20 (18 with a free advance) | `make formal` |
 | Protocol models | no error | 1.77 M and 13.4 M states, no error | `make model` |
+| Mutants | every one killed, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 
 ## Known issues
 
@@ -115,9 +116,9 @@ lines. CI runs the test command above. `make test-load`, `make model`,
 - Full-size capacity depends on how the generator clusters routes. With 4 /20 blocks per /16 region the full table loads; with 8 per region the node and result RAMs run out at route 285,181. The RAM sizes have not yet been set from the generator's high-water marks with 20% headroom.
 - That a delete never answers no space rests on the reserve blocks. It is argued and tested at small sizes (`nospace`), not proved.
 - The hold-back proof is bounded at depth 20 (18 with a free advance) at small sizes. No liveness property is proved.
-- Mutants and coverage run outside CI because of their run time (about 45 and 10 minutes), so the units' mutant shares have not joined CI yet.
-- Mutant survivors of the first run: M01, M04 and M05 (spurious read-data valid on a trie RAM port; exact read-valid checks were added to the checkers after they ran, and they were not re-run), M20 (a hash count that counts up on delete; answers stay right but emptied nodes are never freed, and no test checks that occupancy returns to its empty value after every route is deleted) and M22 (the bucket-pair-full test of the bank unit; no top-level test fills a bank far enough).
-- The cuckoo displacement writes are not reached by the top-level tests (a line coverage gap in plm_update_bank). They were exercised only by the bank unit's own testbench, which is not in the repository.
+- Mutants and coverage run outside CI because of their run time (about 70 and 10 minutes), so the units' mutant shares have not joined CI yet.
+- The 30 mutants were run in two passes: the first killed 23. The seven survivors got exact read-valid checks on the RAM ports or a test that reaches their line (`drain_empty`, `bank_fill`, `stash`), and the second pass killed six of them. M28, the reset value of a bank candidate flop, is waived as equivalent with its reason in `dv/mutants/waivers.tsv`.
+- Cuckoo moves are reached at the top level only by `bank_fill`, which infers them from the fill level reached; no port shows a move.
 - The top-level testbench is built with -Wno-lint -Wno-style and has not been linted with -Wall.
 - The Murphi models were written alongside the update engine RTL rather than before it. Their two findings (completion and free only after the slot that takes the write) were checked against the RTL, which already met them, and became the tests `completion_phases` and `reuse_phases`.
 - plm_update_engine.sv is 977 lines, about 560 of them logic.
