@@ -82,12 +82,14 @@ Test command: `make lint elab test formal`
 | `make formal` | SymbiYosys proofs of response order and latency and of hold-back, and their SVA in Verilator |
 | `make test-load` | full-size load of 524,288 generated routes with lookups running (about 35 minutes) |
 | `make model` | the Murphi models with rumur (about 2 minutes) |
+| `make coverage` | line and branch coverage of the RTL over the top-level tests (about 4 minutes on 8 cores) |
 | `make mutants` | the 30 planted faults of `dv/mutants/table.tsv` (about 70 minutes on 8 cores) |
 | `make synth` | full-size synthesis in the OpenROAD flow and slow-corner timing (about 15 minutes) |
 
 Lint waivers, each with its reason, are in the Makefile and next to their
 lines. CI runs the test command above. `make test-load`, `make model`,
-`make mutants` and `make synth` run outside CI because of their run time.
+`make coverage`, `make mutants` and `make synth` run outside CI because of
+their run time.
 
 ## Measured results
 
