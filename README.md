@@ -118,6 +118,7 @@ their run time.
 - Full-size capacity depends on how the generator clusters routes. With 4 /20 blocks per /16 region the full table loads; with 8 per region the node and result RAMs run out at route 285,181. The RAM sizes have not yet been set from the generator's high-water marks with 20% headroom.
 - That a delete never answers no space rests on the reserve blocks. It is argued and tested at small sizes (`nospace`), not proved.
 - The hold-back proof is bounded at depth 20 (18 with a free advance) at small sizes. No liveness property is proved.
+- The CI test command took 19 minutes on an 8-core machine, above the ten-minute aim, mostly in the top-level builds and the proofs. It will take longer on two cores.
 - Mutants and coverage run outside CI because of their run time (about 70 and 10 minutes), so the units' mutant shares have not joined CI yet.
 - The 30 mutants were run in two passes: the first killed 23. The seven survivors got exact read-valid checks on the RAM ports or a test that reaches their line (`drain_empty`, `bank_fill`, `stash`), and the second pass killed six of them. M28, the reset value of a bank candidate flop, is waived as equivalent with its reason in `dv/mutants/waivers.tsv`.
 - Cuckoo moves are reached at the top level only by `bank_fill`, which infers them from the fill level reached; no port shows a move.
