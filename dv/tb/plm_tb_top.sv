@@ -61,66 +61,37 @@ module plm_tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Design
-  if (SMALL) begin : g_small
-    plm_core #(
-        .PL1_DEPTH   (SMALL_PL1_DEPTH),
-        .PL2_DEPTH   (SMALL_PL2_DEPTH),
-        .RESULT_DEPTH(SMALL_RESULT_DEPTH),
-        .BANK_BUCKETS(SMALL_BANK_BUCKETS)
-    ) u_core (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .req_valid      (req_valid),
-        .req_ready      (req_ready),
-        .req_key        (req_key),
-        .req_family     (req_family),
-        .req_tag        (req_tag),
-        .resp_valid     (resp_valid),
-        .resp_ready     (resp_ready),
-        .resp_tag       (resp_tag),
-        .resp_hit       (resp_hit),
-        .resp_nh        (resp_nh),
-        .resp_len       (resp_len),
-        .cmd_valid      (cmd_valid),
-        .cmd_ready      (cmd_ready),
-        .cmd            (cmd),
-        .cpl_valid      (cpl_valid),
-        .cpl_ready      (cpl_ready),
-        .cpl            (cpl),
-        .init_busy      (init_busy),
-        .stash_used     (stash_used),
-        .pool_high_water(pool_high_water),
-        .pool_words_used(pool_words_used),
-        .bank_entries   (bank_entries)
-    );
-  end else begin : g_full
-    plm_core u_core (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .req_valid      (req_valid),
-        .req_ready      (req_ready),
-        .req_key        (req_key),
-        .req_family     (req_family),
-        .req_tag        (req_tag),
-        .resp_valid     (resp_valid),
-        .resp_ready     (resp_ready),
-        .resp_tag       (resp_tag),
-        .resp_hit       (resp_hit),
-        .resp_nh        (resp_nh),
-        .resp_len       (resp_len),
-        .cmd_valid      (cmd_valid),
-        .cmd_ready      (cmd_ready),
-        .cmd            (cmd),
-        .cpl_valid      (cpl_valid),
-        .cpl_ready      (cpl_ready),
-        .cpl            (cpl),
-        .init_busy      (init_busy),
-        .stash_used     (stash_used),
-        .pool_high_water(pool_high_water),
-        .pool_words_used(pool_words_used),
-        .bank_entries   (bank_entries)
-    );
-  end
+  plm_core #(
+      .PL1_DEPTH   (PL1_DEPTH),
+      .PL2_DEPTH   (PL2_DEPTH),
+      .RESULT_DEPTH(RESULT_DEPTH),
+      .BANK_BUCKETS(BANK_BUCKETS)
+  ) u_core (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req_key        (req_key),
+      .req_family     (req_family),
+      .req_tag        (req_tag),
+      .resp_valid     (resp_valid),
+      .resp_ready     (resp_ready),
+      .resp_tag       (resp_tag),
+      .resp_hit       (resp_hit),
+      .resp_nh        (resp_nh),
+      .resp_len       (resp_len),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd            (cmd),
+      .cpl_valid      (cpl_valid),
+      .cpl_ready      (cpl_ready),
+      .cpl            (cpl),
+      .init_busy      (init_busy),
+      .stash_used     (stash_used),
+      .pool_high_water(pool_high_water),
+      .pool_words_used(pool_words_used),
+      .bank_entries   (bank_entries)
+  );
 
   // Drivers and monitors
   plm_lookup_driver u_lookups (

@@ -97,79 +97,49 @@ module plm_v4_tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Design
-  if (SMALL) begin : g_small
-    plm_v4 #(
-        .PL1_DEPTH   (SMALL_PL1_DEPTH),
-        .PL2_DEPTH   (SMALL_PL2_DEPTH),
-        .RESULT_DEPTH(SMALL_RESULT_DEPTH),
-        .BANK_BUCKETS(SMALL_BANK_BUCKETS)
-    ) u_v4 (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .req_valid    (req_valid),
-        .req_ready    (req_ready),
-        .req_key      (req_key[KEY_W-1-:V4_KEY_W]),
-        .req_tag      (req_tag),
-        .resp_valid   (resp_valid),
-        .resp_ready   (resp_ready),
-        .resp_tag     (resp_tag),
-        .resp_hit     (resp_hit),
-        .resp_nh      (resp_nh),
-        .resp_len     (resp_len),
-        .s_axi_awvalid(awvalid),
-        .s_axi_awready(awready),
-        .s_axi_awaddr (awaddr),
-        .s_axi_wvalid (wvalid),
-        .s_axi_wready (wready),
-        .s_axi_wdata  (wdata),
-        .s_axi_wstrb  (wstrb),
-        .s_axi_bvalid (bvalid),
-        .s_axi_bready (bready),
-        .s_axi_bresp  (bresp),
-        .s_axi_arvalid(arvalid),
-        .s_axi_arready(arready),
-        .s_axi_araddr (araddr),
-        .s_axi_rvalid (rvalid),
-        .s_axi_rready (rready),
-        .s_axi_rdata  (rdata),
-        .s_axi_rresp  (rresp),
-        .irq          (irq)
-    );
-  end else begin : g_full
-    plm_v4 u_v4 (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .req_valid    (req_valid),
-        .req_ready    (req_ready),
-        .req_key      (req_key[KEY_W-1-:V4_KEY_W]),
-        .req_tag      (req_tag),
-        .resp_valid   (resp_valid),
-        .resp_ready   (resp_ready),
-        .resp_tag     (resp_tag),
-        .resp_hit     (resp_hit),
-        .resp_nh      (resp_nh),
-        .resp_len     (resp_len),
-        .s_axi_awvalid(awvalid),
-        .s_axi_awready(awready),
-        .s_axi_awaddr (awaddr),
-        .s_axi_wvalid (wvalid),
-        .s_axi_wready (wready),
-        .s_axi_wdata  (wdata),
-        .s_axi_wstrb  (wstrb),
-        .s_axi_bvalid (bvalid),
-        .s_axi_bready (bready),
-        .s_axi_bresp  (bresp),
-        .s_axi_arvalid(arvalid),
-        .s_axi_arready(arready),
-        .s_axi_araddr (araddr),
-        .s_axi_rvalid (rvalid),
-        .s_axi_rready (rready),
-        .s_axi_rdata  (rdata),
-        .s_axi_rresp  (rresp),
-        .irq          (irq)
-    );
-  end
+  // Design, small or full size
+  localparam int unsigned PL1_DEPTH = SMALL ? SMALL_PL1_DEPTH : 65536;
+  localparam int unsigned PL2_DEPTH = SMALL ? SMALL_PL2_DEPTH : 180224;
+  localparam int unsigned RESULT_DEPTH = SMALL ? SMALL_RESULT_DEPTH : 458752;
+  localparam int unsigned BANK_BUCKETS = SMALL ? SMALL_BANK_BUCKETS : 1024;
+
+  plm_v4 #(
+      .PL1_DEPTH   (PL1_DEPTH),
+      .PL2_DEPTH   (PL2_DEPTH),
+      .RESULT_DEPTH(RESULT_DEPTH),
+      .BANK_BUCKETS(BANK_BUCKETS)
+  ) u_v4 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_key      (req_key[KEY_W-1-:V4_KEY_W]),
+      .req_tag      (req_tag),
+      .resp_valid   (resp_valid),
+      .resp_ready   (resp_ready),
+      .resp_tag     (resp_tag),
+      .resp_hit     (resp_hit),
+      .resp_nh      (resp_nh),
+      .resp_len     (resp_len),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_awaddr (awaddr),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_wdata  (wdata),
+      .s_axi_wstrb  (wstrb),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_bresp  (bresp),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_araddr (araddr),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp),
+      .irq          (irq)
+  );
 
   // Drivers and monitors. The top has no family input, so requests carry family 0.
   plm_lookup_driver u_lookups (
