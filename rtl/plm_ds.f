@@ -20,6 +20,7 @@ rtl/plm_mem_mux.sv
 rtl/plm_frontend.sv
 rtl/plm_segment.sv
 rtl/plm_trie_level.sv
+rtl/plm_trie_level_ram.sv
 rtl/plm_trie_walker.sv
 rtl/plm_trie_part2.sv
 rtl/plm_hash_bank.sv

@@ -58,23 +58,19 @@ module plm_trie_part2
 
   logic                                         v6                  [2:DS_ST_QL1_ISSUE];
 
-  // Slot ports by level
-  logic   [PART_LEVELS-1:0]                     port_slot;
-  logic   [PART_LEVELS-1:0]                     port_req;
-  logic   [PART_LEVELS-1:0]                     port_write;
-  logic   [PART_LEVELS-1:0]                     port_rvalid;
-  node_t  [PART_LEVELS-1:0]                     port_wdata;
-  node_t  [PART_LEVELS-1:0]                     node_data;
+  // Slot ports by level, at the widest pointer
+  plm_mem_if #(
+      .ADDR_W(CHILD_PTR_W),
+      .DATA_W(NODE_W)
+  ) level_port[PART_LEVELS] ();
 
   // Walk, entry i feeds level i
   match_t [  PART_LEVELS:0]                     level_match;
   logic   [PART_LEVELS-1:0][        STRIDE-1:0] path_hash;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Addresses are carried at the widest pointer and each level takes its own
-  // low bits. QL4 nodes have no children, so the last child read and address
-  // are only looked at by the checker.
-  logic   [PART_LEVELS-1:0][   CHILD_PTR_W-1:0] port_addr;
+  // QL4 nodes have no children, so the last child read and address are only
+  // looked at by the checker.
   logic   [  PART_LEVELS:0]                     level_read;
   logic   [  PART_LEVELS:0][   CHILD_PTR_W-1:0] level_addr;
   // verilator lint_on UNUSEDSIGNAL
@@ -95,50 +91,44 @@ module plm_trie_part2
   assign level_match[0] = '0;
 
   // Slot ports
-  assign port_req[0]     = ql1_port.req;
-  assign port_write[0]   = ql1_port.write;
-  assign port_addr[0]    = CHILD_PTR_W'(ql1_port.addr);
-  assign port_wdata[0]   = ql1_port.wdata;
-  assign ql1_port.slot   = port_slot[0];
-  assign ql1_port.rvalid = port_rvalid[0];
-  assign ql1_port.rdata  = node_data[0];
+  assign level_port[0].req   = ql1_port.req;
+  assign level_port[0].write = ql1_port.write;
+  assign level_port[0].addr  = CHILD_PTR_W'(ql1_port.addr);
+  assign level_port[0].wdata = ql1_port.wdata;
+  assign ql1_port.slot       = level_port[0].slot;
+  assign ql1_port.rvalid     = level_port[0].rvalid;
+  assign ql1_port.rdata      = level_port[0].rdata;
 
-  assign port_req[1]     = ql2_port.req;
-  assign port_write[1]   = ql2_port.write;
-  assign port_addr[1]    = CHILD_PTR_W'(ql2_port.addr);
-  assign port_wdata[1]   = ql2_port.wdata;
-  assign ql2_port.slot   = port_slot[1];
-  assign ql2_port.rvalid = port_rvalid[1];
-  assign ql2_port.rdata  = node_data[1];
+  assign level_port[1].req   = ql2_port.req;
+  assign level_port[1].write = ql2_port.write;
+  assign level_port[1].addr  = CHILD_PTR_W'(ql2_port.addr);
+  assign level_port[1].wdata = ql2_port.wdata;
+  assign ql2_port.slot       = level_port[1].slot;
+  assign ql2_port.rvalid     = level_port[1].rvalid;
+  assign ql2_port.rdata      = level_port[1].rdata;
 
-  assign port_req[2]     = ql3_port.req;
-  assign port_write[2]   = ql3_port.write;
-  assign port_addr[2]    = CHILD_PTR_W'(ql3_port.addr);
-  assign port_wdata[2]   = ql3_port.wdata;
-  assign ql3_port.slot   = port_slot[2];
-  assign ql3_port.rvalid = port_rvalid[2];
-  assign ql3_port.rdata  = node_data[2];
+  assign level_port[2].req   = ql3_port.req;
+  assign level_port[2].write = ql3_port.write;
+  assign level_port[2].addr  = CHILD_PTR_W'(ql3_port.addr);
+  assign level_port[2].wdata = ql3_port.wdata;
+  assign ql3_port.slot       = level_port[2].slot;
+  assign ql3_port.rvalid     = level_port[2].rvalid;
+  assign ql3_port.rdata      = level_port[2].rdata;
 
-  assign port_req[3]     = ql4_port.req;
-  assign port_write[3]   = ql4_port.write;
-  assign port_addr[3]    = CHILD_PTR_W'(ql4_port.addr);
-  assign port_wdata[3]   = ql4_port.wdata;
-  assign ql4_port.slot   = port_slot[3];
-  assign ql4_port.rvalid = port_rvalid[3];
-  assign ql4_port.rdata  = node_data[3];
+  assign level_port[3].req   = ql4_port.req;
+  assign level_port[3].write = ql4_port.write;
+  assign level_port[3].addr  = CHILD_PTR_W'(ql4_port.addr);
+  assign level_port[3].wdata = ql4_port.wdata;
+  assign ql4_port.slot       = level_port[3].slot;
+  assign ql4_port.rvalid     = level_port[3].rvalid;
+  assign ql4_port.rdata      = level_port[3].rdata;
 
   // QL1 to QL4
   for (genvar i = 0; i < PART_LEVELS; i++) begin : g_level
-    localparam int unsigned DEPTH = level_depth(i);
-    localparam int unsigned ADDR_W = $clog2(DEPTH);
     localparam int unsigned ISSUE = level_issue(i);
     localparam int unsigned BASE_LEN = PART2_BASE_LEN + STRIDE * i;
 
     logic [STRIDE-1:0] nibble[2:ISSUE];
-    logic              slot;
-    logic              en;
-    logic [ADDR_W-1:0] addr;
-    logic              slot_read;
 
     always_ff @(posedge clk) begin
       if (pipe.advance) begin
@@ -147,46 +137,22 @@ module plm_trie_part2
       end
     end
 
-    // Node RAM
-    assign slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ISSUE));
-    assign en   = slot ? port_req[i] : pipe.advance && level_read[i];
-    assign addr = slot ? port_addr[i][ADDR_W-1:0] : level_addr[i][ADDR_W-1:0];
-
-    plm_ram #(
-        .DEPTH(DEPTH),
-        .WIDTH(NODE_W)
-    ) u_ram (
-        .clk  (clk),
-        .en   (en),
-        .write(slot && port_write[i]),
-        .addr (addr),
-        .wdata(port_wdata[i]),
-        .rdata(node_data[i])
-    );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) slot_read <= 1'b0;
-      else if (pipe.advance) slot_read <= slot && port_req[i] && !port_write[i];
-    end
-
-    assign port_slot[i]   = slot;
-    assign port_rvalid[i] = pipe.advance && slot_read;
-
-    // A QL1 bucket ends with the link counts. They sit after every next hop, so
-    // the rank of an internal match ignores them.
-    plm_trie_level #(
+    plm_trie_level_ram #(
+        .DEPTH   (level_depth(i)),
+        .ISSUE   (ISSUE),
         .BASE_LEN(BASE_LEN)
     ) u_level (
         .clk       (clk),
         .rst_n     (rst_n),
         .pipe      (pipe),
+        .port      (level_port[i]),
         .read      (level_read[i]),
+        .read_addr (level_addr[i]),
         .nibble    (nibble[ISSUE]),
         .prior_hit (level_match[i].hit),
         .prior_len (level_match[i].len),
         .prior_addr(level_match[i].addr),
         .prior_lane(level_match[i].lane),
-        .node      (node_data[i]),
         .path_hash (path_hash[i]),
         .child_read(level_read[i+1]),
         .child_addr(level_addr[i+1]),

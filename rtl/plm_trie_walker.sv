@@ -29,8 +29,6 @@ module plm_trie_walker
     plm_cand_if.source cand
 );
 
-  localparam int unsigned PL1_ADDR_W = $clog2(PL1_DEPTH);
-  localparam int unsigned PL2_ADDR_W = $clog2(PL2_DEPTH);
   localparam int unsigned RESULT_ADDR_W = $clog2(RESULT_DEPTH);
 
   localparam int unsigned PL1_LEN = SEG_BITS;
@@ -49,12 +47,7 @@ module plm_trie_walker
   logic  [       STRIDE-1:0] pl2_nibble       [            4:7];
 
   // PL1 level
-  logic                      pl1_slot;
   logic                      pl1_read;
-  logic                      pl1_en;
-  logic  [   PL1_ADDR_W-1:0] pl1_addr;
-  node_t                     pl1_data;
-  logic                      pl1_slot_read;
   logic  [       STRIDE-1:0] pl1_path_hash;
   logic                      pl1_child_read;
   logic  [  CHILD_PTR_W-1:0] pl1_child_addr;
@@ -64,11 +57,6 @@ module plm_trie_walker
   logic  [RESULT_LANE_W-1:0] pl1_match_lane;
 
   // PL2 level
-  logic                      pl2_slot;
-  logic                      pl2_en;
-  logic  [   PL2_ADDR_W-1:0] pl2_addr;
-  node_t                     pl2_data;
-  logic                      pl2_slot_read;
   logic  [       STRIDE-1:0] pl2_path_hash;
   logic                      pl2_match_hit;
   logic  [        LEN_W-1:0] pl2_match_len;
@@ -132,46 +120,25 @@ module plm_trie_walker
     end
   end
 
-  // PL1 RAM
-  assign pl1_slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ST_PL1_ISSUE));
+  // PL1 and PL2
   assign pl1_read = lookup_valid[ST_PL1_ISSUE] && root.valid && root.root.valid;
-  assign pl1_en   = pl1_slot ? pl1_port.req : pipe.advance && pl1_read;
-  assign pl1_addr = pl1_slot ? pl1_port.addr : PL1_ADDR_W'(root.root.ptr);
 
-  plm_ram #(
-      .DEPTH(PL1_DEPTH),
-      .WIDTH(NODE_W)
-  ) u_pl1_ram (
-      .clk  (clk),
-      .en   (pl1_en),
-      .write(pl1_slot && pl1_port.write),
-      .addr (pl1_addr),
-      .wdata(pl1_port.wdata),
-      .rdata(pl1_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) pl1_slot_read <= 1'b0;
-    else if (pipe.advance) pl1_slot_read <= pl1_slot && pl1_port.req && !pl1_port.write;
-  end
-
-  assign pl1_port.slot   = pl1_slot;
-  assign pl1_port.rvalid = pipe.advance && pl1_slot_read;
-  assign pl1_port.rdata  = pl1_data;
-
-  plm_trie_level #(
+  plm_trie_level_ram #(
+      .DEPTH   (PL1_DEPTH),
+      .ISSUE   (ST_PL1_ISSUE),
       .BASE_LEN(PL1_LEN)
   ) u_pl1 (
       .clk       (clk),
       .rst_n     (rst_n),
       .pipe      (pipe),
+      .port      (pl1_port),
       .read      (pl1_read),
+      .read_addr (CHILD_PTR_W'(root.root.ptr)),
       .nibble    (path_key[ST_PL1_ISSUE][PATH_W-1-:STRIDE]),
       .prior_hit (1'b0),
       .prior_len ('0),
       .prior_addr('0),
       .prior_lane('0),
-      .node      (pl1_data),
       .path_hash (pl1_path_hash),
       .child_read(pl1_child_read),
       .child_addr(pl1_child_addr),
@@ -181,45 +148,22 @@ module plm_trie_walker
       .match_lane(pl1_match_lane)
   );
 
-  // PL2 RAM
-  assign pl2_slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ST_PL2_ISSUE));
-  assign pl2_en   = pl2_slot ? pl2_port.req : pipe.advance && pl1_child_read;
-  assign pl2_addr = pl2_slot ? pl2_port.addr : pl1_child_addr[PL2_ADDR_W-1:0];
-
-  plm_ram #(
-      .DEPTH(PL2_DEPTH),
-      .WIDTH(NODE_W)
-  ) u_pl2_ram (
-      .clk  (clk),
-      .en   (pl2_en),
-      .write(pl2_slot && pl2_port.write),
-      .addr (pl2_addr),
-      .wdata(pl2_port.wdata),
-      .rdata(pl2_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) pl2_slot_read <= 1'b0;
-    else if (pipe.advance) pl2_slot_read <= pl2_slot && pl2_port.req && !pl2_port.write;
-  end
-
-  assign pl2_port.slot   = pl2_slot;
-  assign pl2_port.rvalid = pipe.advance && pl2_slot_read;
-  assign pl2_port.rdata  = pl2_data;
-
-  plm_trie_level #(
+  plm_trie_level_ram #(
+      .DEPTH   (PL2_DEPTH),
+      .ISSUE   (ST_PL2_ISSUE),
       .BASE_LEN(PL2_LEN)
   ) u_pl2 (
       .clk       (clk),
       .rst_n     (rst_n),
       .pipe      (pipe),
+      .port      (pl2_port),
       .read      (pl1_child_read),
+      .read_addr (pl1_child_addr),
       .nibble    (pl2_nibble[ST_PL2_ISSUE]),
       .prior_hit (pl1_match_hit),
       .prior_len (pl1_match_len),
       .prior_addr(pl1_match_addr),
       .prior_lane(pl1_match_lane),
-      .node      (pl2_data),
       .path_hash (pl2_path_hash),
       .child_read(pl2_child[CHILD_PTR_W]),
       .child_addr(pl2_child[CHILD_PTR_W-1:0]),
@@ -230,8 +174,6 @@ module plm_trie_walker
   );
 
   if (DUAL_STACK) begin : g_dual
-    localparam int unsigned PL3_ADDR_W = $clog2(PL3_DEPTH);
-    localparam int unsigned PL4_ADDR_W = $clog2(PL4_DEPTH);
     localparam int unsigned PL3_LEN = PL2_LEN + STRIDE;
     localparam int unsigned PL4_LEN = PL3_LEN + STRIDE;
     localparam int unsigned DEEP_MSB = PATH_MSB - PATH_W;
@@ -249,29 +191,13 @@ module plm_trie_walker
     logic  [       PATH_W-1:0] deep_key          [2:DS_ST_PL3_ISSUE];
     logic  [       STRIDE-1:0] pl4_nibble        [DS_ST_PL3_ISSUE+1:DS_ST_PL4_ISSUE];
 
-    // PL3 level
-    logic                      pl3_slot;
-    logic                      pl3_en;
-    logic  [   PL3_ADDR_W-1:0] pl3_addr;
-    node_t                     pl3_data;
-    logic                      pl3_slot_read;
+    // PL3 and PL4 levels
     logic                      pl3_match_hit;
     logic  [        LEN_W-1:0] pl3_match_len;
     logic  [    RES_PTR_W-1:0] pl3_match_addr;
     logic  [RESULT_LANE_W-1:0] pl3_match_lane;
-
-    // PL4 level
-    logic                      pl4_slot;
-    logic                      pl4_en;
-    logic  [   PL4_ADDR_W-1:0] pl4_addr;
-    node_t                     pl4_data;
-    logic                      pl4_slot_read;
-    match_t                    part1             [PL4_MATCH:DS_ST_RESULT_ISSUE];
-
-    // verilator lint_off UNUSEDSIGNAL
-    // Child pointers are sized for the largest level
     logic  [  CHILD_PTR_W-1:0] pl3_child_addr;
-    // verilator lint_on UNUSEDSIGNAL
+    match_t                    part1             [PL4_MATCH:DS_ST_RESULT_ISSUE];
 
     // Lookup family and deep nibbles
     always_ff @(posedge clk) begin
@@ -305,47 +231,25 @@ module plm_trie_walker
       end
     end
 
-    // PL3 RAM
-    assign pl3_slot = pipe.advance && (pipe.init_busy ||
-                                       pipe.phase == slot_phase(DS_ST_PL3_ISSUE));
+    // PL3 and PL4
     assign pl3_read = pl2_child[CHILD_PTR_W] && v6[DS_ST_PL3_ISSUE];
-    assign pl3_en = pl3_slot ? pl3_port.req : pipe.advance && pl3_read;
-    assign pl3_addr = pl3_slot ? pl3_port.addr : pl2_child[PL3_ADDR_W-1:0];
 
-    plm_ram #(
-        .DEPTH(PL3_DEPTH),
-        .WIDTH(NODE_W)
-    ) u_pl3_ram (
-        .clk  (clk),
-        .en   (pl3_en),
-        .write(pl3_slot && pl3_port.write),
-        .addr (pl3_addr),
-        .wdata(pl3_port.wdata),
-        .rdata(pl3_data)
-    );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) pl3_slot_read <= 1'b0;
-      else if (pipe.advance) pl3_slot_read <= pl3_slot && pl3_port.req && !pl3_port.write;
-    end
-
-    assign pl3_port.slot   = pl3_slot;
-    assign pl3_port.rvalid = pipe.advance && pl3_slot_read;
-    assign pl3_port.rdata  = pl3_data;
-
-    plm_trie_level #(
+    plm_trie_level_ram #(
+        .DEPTH   (PL3_DEPTH),
+        .ISSUE   (DS_ST_PL3_ISSUE),
         .BASE_LEN(PL3_LEN)
     ) u_pl3 (
         .clk       (clk),
         .rst_n     (rst_n),
         .pipe      (pipe),
+        .port      (pl3_port),
         .read      (pl3_read),
+        .read_addr (pl2_child[CHILD_PTR_W-1:0]),
         .nibble    (deep_key[DS_ST_PL3_ISSUE][PATH_W-1-:STRIDE]),
         .prior_hit (pl2_match_hit),
         .prior_len (pl2_match_len),
         .prior_addr(pl2_match_addr),
         .prior_lane(pl2_match_lane),
-        .node      (pl3_data),
         .path_hash (pl3_path_hash),
         .child_read(pl3_child_read),
         .child_addr(pl3_child_addr),
@@ -355,46 +259,22 @@ module plm_trie_walker
         .match_lane(pl3_match_lane)
     );
 
-    // PL4 RAM
-    assign pl4_slot = pipe.advance && (pipe.init_busy ||
-                                       pipe.phase == slot_phase(DS_ST_PL4_ISSUE));
-    assign pl4_en = pl4_slot ? pl4_port.req : pipe.advance && pl3_child_read;
-    assign pl4_addr = pl4_slot ? pl4_port.addr : pl3_child_addr[PL4_ADDR_W-1:0];
-
-    plm_ram #(
-        .DEPTH(PL4_DEPTH),
-        .WIDTH(NODE_W)
-    ) u_pl4_ram (
-        .clk  (clk),
-        .en   (pl4_en),
-        .write(pl4_slot && pl4_port.write),
-        .addr (pl4_addr),
-        .wdata(pl4_port.wdata),
-        .rdata(pl4_data)
-    );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) pl4_slot_read <= 1'b0;
-      else if (pipe.advance) pl4_slot_read <= pl4_slot && pl4_port.req && !pl4_port.write;
-    end
-
-    assign pl4_port.slot   = pl4_slot;
-    assign pl4_port.rvalid = pipe.advance && pl4_slot_read;
-    assign pl4_port.rdata  = pl4_data;
-
-    plm_trie_level #(
+    plm_trie_level_ram #(
+        .DEPTH   (PL4_DEPTH),
+        .ISSUE   (DS_ST_PL4_ISSUE),
         .BASE_LEN(PL4_LEN)
     ) u_pl4 (
         .clk       (clk),
         .rst_n     (rst_n),
         .pipe      (pipe),
+        .port      (pl4_port),
         .read      (pl3_child_read),
+        .read_addr (pl3_child_addr),
         .nibble    (pl4_nibble[DS_ST_PL4_ISSUE]),
         .prior_hit (pl3_match_hit),
         .prior_len (pl3_match_len),
         .prior_addr(pl3_match_addr),
         .prior_lane(pl3_match_lane),
-        .node      (pl4_data),
         .path_hash (pl4_path_hash),
         .child_read(pl4_child[CHILD_PTR_W]),
         .child_addr(pl4_child[CHILD_PTR_W-1:0]),

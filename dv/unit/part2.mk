@@ -32,12 +32,14 @@ UNIT_PART2_SRC := \
 	rtl/plm_ram.sv \
 	rtl/plm_segment.sv \
 	rtl/plm_trie_level.sv \
+	rtl/plm_trie_level_ram.sv \
 	rtl/plm_trie_walker.sv \
 	rtl/plm_trie_part2.sv \
 	$(shell cat rtl/sim_models.f) \
 	rtl/check/plm_segment_check.sv \
 	rtl/check/plm_trie_walker_check.sv \
 	rtl/check/plm_trie_part2_check.sv \
+	rtl/check/plm_trie_level_ram_check.sv \
 	dv/unit/tb_part2.sv
 
 UNIT_PART2_DEFINES_flops :=

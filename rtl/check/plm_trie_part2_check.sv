@@ -9,10 +9,7 @@ module plm_trie_part2_check
     input logic stage1_family,
     input logic root_hit,
     input logic [PART_LEVELS:0] level_read,
-    input logic [PART_LEVELS-1:0] ram_en,
     input logic [PART_LEVELS-1:0] port_slot,
-    input logic [PART_LEVELS-1:0] port_req,
-    input logic [PART_LEVELS-1:0] port_write,
     input logic [PART_LEVELS-1:0] port_rvalid,
     input logic [V6_BANKS-1:0] gate_enable,
     input logic match_hit,
@@ -73,33 +70,18 @@ module plm_trie_part2_check
 
     // Level reads by stage, up to the path hash
     logic [ISSUE+3:ISSUE+1] was_read;
-    logic port_read_q;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        was_read <= '0;
-        port_read_q <= 1'b0;
-      end else if (advance) begin
-        was_read <= {was_read[ISSUE+2:ISSUE+1], level_read[i]};
-        port_read_q <= port_slot[i] && port_req[i] && !port_write[i];
-      end
+      if (!rst_n) was_read <= '0;
+      else if (advance) was_read <= {was_read[ISSUE+2:ISSUE+1], level_read[i]};
     end
 
-    // A read only when the lookup's root entry hit, never in a slot
+    // A read only when the lookup's root entry hit, and no lookup in a slot.
+    // Reads outside the slot and the slot port are checked at each level.
     a_read_rooted :
     assert property (level_read[i] |-> rooted[ISSUE]);
-    a_read_no_slot :
-    assert property (level_read[i] && advance |-> !port_slot[i]);
     a_slot_empty :
     assert property (port_slot[i] |-> !present[ISSUE]);
-
-    // The RAM serves the port only in its slot
-    a_port_in_slot :
-    assert property (ram_en[i] && !(advance && level_read[i]) |-> port_slot[i]);
-
-    // Read data exactly one advance after a slot read
-    a_rvalid_exact :
-    assert property (port_rvalid[i] == (advance && port_read_q));
   end
 
   for (genvar b = 0; b < V6_BANKS; b++) begin : g_gate
@@ -121,11 +103,8 @@ bind plm_trie_part2 plm_trie_part2_check u_check (
     .stage1_family(lookup.stage1.family),
     .root_hit    (root.hit),
     .level_read  (level_read),
-    .ram_en      ({g_level[3].en, g_level[2].en, g_level[1].en, g_level[0].en}),
-    .port_slot   (port_slot),
-    .port_req    (port_req),
-    .port_write  (port_write),
-    .port_rvalid (port_rvalid),
+    .port_slot   ({ql4_port.slot, ql3_port.slot, ql2_port.slot, ql1_port.slot}),
+    .port_rvalid ({ql4_port.rvalid, ql3_port.rvalid, ql2_port.rvalid, ql1_port.rvalid}),
     .gate_enable (gate.enable),
     .match_hit   (match.hit),
     .match_len   (match.len)

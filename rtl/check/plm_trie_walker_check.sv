@@ -11,20 +11,12 @@ module plm_trie_walker_check
     input logic stage1_family,
     input logic pl1_slot,
     input logic pl1_lookup_read,
-    input logic pl1_en,
-    input logic pl1_write,
     input logic pl1_rvalid,
-    input logic pl1_port_read,
     input logic pl2_slot,
     input logic pl2_lookup_read,
-    input logic pl2_en,
-    input logic pl2_write,
     input logic pl2_rvalid,
-    input logic pl2_port_read,
     input logic pl3_rvalid,
-    input logic pl3_port_read,
     input logic pl4_rvalid,
-    input logic pl4_port_read,
     input logic result_slot,
     input logic result_lookup_read,
     input logic result_en,
@@ -38,7 +30,10 @@ module plm_trie_walker_check
     input cand_t cand,
 
     // verilator lint_off UNUSEDSIGNAL
-    // plm_v4 has no PL3, PL4 or part two, so these are checked in plm_ds only
+    // Each build looks at only some of these. The PL3, PL4 and part-two
+    // signals are checked in plm_ds, and the tied-off PL3 and PL4 ports in plm_v4.
+    input logic pl3_port_read,
+    input logic pl4_port_read,
     input logic pl3_slot,
     input logic pl3_lookup_read,
     input logic pl4_slot,
@@ -98,18 +93,10 @@ module plm_trie_walker_check
   assert property (@(posedge clk) disable iff (!rst_n)
       result_lookup_read |-> !result_slot && present[RESULT_ISSUE]);
 
-  // Port accesses only in slots
-  a_pl1_port :
-  assert property (@(posedge clk) disable iff (!rst_n) pl1_en && !pl1_lookup_read |-> pl1_slot);
-  a_pl2_port :
-  assert property (@(posedge clk) disable iff (!rst_n) pl2_en && !pl2_lookup_read |-> pl2_slot);
+  // Port accesses only in slots. The trie levels check their own RAMs.
   a_result_port :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_en && !result_lookup_read |-> result_slot);
-  a_pl1_write :
-  assert property (@(posedge clk) disable iff (!rst_n) pl1_write |-> pl1_slot);
-  a_pl2_write :
-  assert property (@(posedge clk) disable iff (!rst_n) pl2_write |-> pl2_slot);
   a_result_write :
   assert property (@(posedge clk) disable iff (!rst_n) result_write |-> result_slot);
 
@@ -119,26 +106,16 @@ module plm_trie_walker_check
       pl1_rvalid || pl2_rvalid || pl3_rvalid || pl4_rvalid || result_rvalid |-> advance);
 
   // Read data exactly one advance after a slot read
-  logic [4:0] port_read_q;
+  logic result_read_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) port_read_q <= '0;
-    else if (advance) begin
-      port_read_q <= {pl4_port_read, pl3_port_read, result_port_read, pl2_port_read, pl1_port_read};
-    end
+    if (!rst_n) result_read_q <= 1'b0;
+    else if (advance) result_read_q <= result_port_read;
   end
 
-  a_pl1_rvalid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) pl1_rvalid == (advance && port_read_q[0]));
-  a_pl2_rvalid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) pl2_rvalid == (advance && port_read_q[1]));
   a_result_rvalid_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_rvalid == (advance && port_read_q[2]));
-  a_pl3_rvalid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) pl3_rvalid == (advance && port_read_q[3]));
-  a_pl4_rvalid_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) pl4_rvalid == (advance && port_read_q[4]));
+      result_rvalid == (advance && result_read_q));
 
   // Gates only for valid lookups, and in plm_ds only for IPv4 ones. Without
   // DUAL_STACK a family-1 key walks the IPv4 table and the resolver drops it.
@@ -212,6 +189,21 @@ module plm_trie_walker_check
     // IPv4 PL2 nodes have no children
     a_pl2_no_child :
     assert property (@(posedge clk) disable iff (!rst_n) !pl2_child_read);
+
+    // Tied-off PL3 and PL4 ports
+    logic [1:0] port_read_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) port_read_q <= '0;
+      else if (advance) port_read_q <= {pl4_port_read, pl3_port_read};
+    end
+
+    a_pl3_rvalid_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pl3_rvalid == (advance && port_read_q[0]));
+    a_pl4_rvalid_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pl4_rvalid == (advance && port_read_q[1]));
   end
 
 endmodule
@@ -224,18 +216,12 @@ bind plm_trie_walker plm_trie_walker_check #(
     .advance           (pipe.advance),
     .stage1_valid      (lookup.stage1.valid),
     .stage1_family     (lookup.stage1.family),
-    .pl1_slot          (pl1_slot),
+    .pl1_slot          (pl1_port.slot),
     .pl1_lookup_read   (pipe.advance && pl1_read),
-    .pl1_en            (u_pl1_ram.en),
-    .pl1_write         (u_pl1_ram.en && u_pl1_ram.write),
     .pl1_rvalid        (pl1_port.rvalid),
-    .pl1_port_read     (pl1_slot && pl1_port.req && !pl1_port.write),
-    .pl2_slot          (pl2_slot),
+    .pl2_slot          (pl2_port.slot),
     .pl2_lookup_read   (pipe.advance && pl1_child_read),
-    .pl2_en            (u_pl2_ram.en),
-    .pl2_write         (u_pl2_ram.en && u_pl2_ram.write),
     .pl2_rvalid        (pl2_port.rvalid),
-    .pl2_port_read     (pl2_slot && pl2_port.req && !pl2_port.write),
     .pl3_slot          (pl3_port.slot),
     .pl3_lookup_read   (pipe.advance && pl3_read),
     .pl3_rvalid        (pl3_port.rvalid),
