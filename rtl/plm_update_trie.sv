@@ -3,6 +3,8 @@
 // word in place or plan a copy-on-write change: the new bucket, the edited
 // child array and any chain of new one-node arrays are filled off to the
 // side, made visible by one publish write, and the old blocks are freed.
+// The bitmap counts and the plan are worked out in plm_update_trie_plan, and
+// plm_update_trie_blocks allocates and releases the blocks.
 module plm_update_trie
   import plm_pkg::*;
 #(
@@ -57,11 +59,7 @@ module plm_update_trie
   localparam int unsigned CHILD_W = $clog2(EXT_BM_W + 1);
   localparam int unsigned ROOT_SEL = DS_POOLS;
 
-  // Allocation and release steps: bucket, edited array, one-node arrays of
-  // levels 1 and deeper, PL1 node
-  localparam int unsigned STEP_BUCKET = 0;
-  localparam int unsigned STEP_ARRAY = 1;
-  localparam int unsigned STEP_PL1 = LEVELS + 1;
+  // Bucket, edited array, one-node arrays of levels 1 and deeper, PL1 node
   localparam int unsigned STEPS = LEVELS + 2;
 
   localparam logic [1:0] BANK_FIND = 2'd0;
@@ -93,33 +91,6 @@ module plm_update_trie
     T_ROLLBACK,
     T_DONE
   } state_e;
-
-  // Adder tree, kept balanced for the one-cycle count states
-  function automatic logic [ENTRY_W-1:0] count_ones(logic [31:0] bits);
-    logic [15:0][1:0] pairs;
-    logic [ 7:0][2:0] quads;
-    logic [ 3:0][3:0] octets;
-    logic [ 1:0][4:0] halves;
-    for (int i = 0; i < 16; i++) pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
-    for (int i = 0; i < 8; i++) quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
-    for (int i = 0; i < 4; i++) octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
-    for (int i = 0; i < 2; i++) halves[i] = 5'(octets[2*i]) + 5'(octets[2*i+1]);
-    return ENTRY_W'(halves[0]) + ENTRY_W'(halves[1]);
-  endfunction
-
-  // Smallest power-of-two class that holds n words or nodes
-  function automatic logic [CLASS_W-1:0] block_class(logic [ENTRY_W-1:0] size);
-    if (size <= 1) return CLASS_W'(0);
-    else if (size <= 2) return CLASS_W'(1);
-    else if (size <= 4) return CLASS_W'(2);
-    else if (size <= 8) return CLASS_W'(3);
-    else if (size <= 16) return CLASS_W'(4);
-    else return CLASS_W'(5);
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] words_of(logic [ENTRY_W-1:0] entries);
-    return ENTRY_W'(BUCKET_WORDS[entries]);
-  endfunction
 
   // Node RAM of a level in part one (PL1 to PL4) or part two (QL1 to QL4)
   function automatic logic [RAM_CODE_W-1:0] level_ram(logic part2, logic [LEVEL_W-1:0] level);
@@ -191,10 +162,6 @@ module plm_update_trie
   logic                       publish_root_q;
   logic     [    LEVEL_W-1:0] publish_level_q;
   node_t                      new_node_q     [LEVELS];
-  logic     [  RES_PTR_W-1:0] bucket_ptr_q;
-  logic     [CHILD_PTR_W-1:0] array_ptr_q;
-  logic     [CHILD_PTR_W-1:0] chain_ptr_q    [LEVELS];
-  logic     [  PL1_PTR_W-1:0] pl1_addr_q;
   logic     [      STEPS-1:0] allocated_q;
   logic     [      STEPS-1:0] pending_q;
   logic     [     STEP_W-1:0] step_q;
@@ -204,21 +171,36 @@ module plm_update_trie
   logic                       place_full_q;
 
   logic                       plan_insert;
+  logic     [     STRIDE-1:0] walk_rank;
+  logic     [    CHILD_W-1:0] walk_children;
+  logic     [    ENTRY_W-1:0] int_count;
+  logic     [    ENTRY_W-1:0] hash_count;
+  logic     [    ENTRY_W-1:0] int_rank;
+  logic     [    ENTRY_W-1:0] hash_rank;
   logic     [    ENTRY_W-1:0] plan_new_entries;
-  node_t                      plan_target;
-  logic     [     LEVELS-1:0] plan_removed;
+  logic                       plan_bucket_new;
   logic                       plan_structural;
   logic     [    LEVEL_W-1:0] plan_top;
+  logic                       plan_array_edit;
+  logic     [    CHILD_W-1:0] plan_array_count;
+  logic                       plan_publish_root;
+  logic     [    LEVEL_W-1:0] plan_publish_level;
   node_t                      plan_node      [LEVELS];
-  logic                       insert_chain;
-  logic                       remove_chain;
-  logic     [      STEPS-1:0] alloc_need;
-  logic     [      STEPS-1:0] free_need;
-  logic     [      STEPS-1:0] chain_need;
-  logic     [      STEPS-1:0] active;
-  logic     [    LEVEL_W-1:0] active_level;
-  logic     [    LEVEL_W-1:0] step_level;
+
+  // Blocks
+  logic     [ RAM_CODE_W-1:0] level_rams     [LEVELS];
+  logic     [    ENTRY_W-1:0] new_words;
+  logic     [    ENTRY_W-1:0] old_words;
   logic     [      STEPS-1:0] active_step;
+  logic                       steps_left;
+  logic     [    LEVEL_W-1:0] active_level;
+  logic                       link_bucket;
+  logic                       link_child;
+  logic     [    LEVEL_W-1:0] link_parent;
+  logic     [  RES_PTR_W-1:0] bucket_ptr;
+  logic     [CHILD_PTR_W-1:0] array_ptr;
+  logic     [CHILD_PTR_W-1:0] chain_ptr      [LEVELS];
+  logic     [  PL1_PTR_W-1:0] pl1_addr;
 
   // Bucket copy buffer
   logic     [   RESULT_W-1:0] bucket_word;
@@ -286,101 +268,102 @@ module plm_update_trie
     else copy_source = CHILD_W'(step_q + STEP_W'(1));
   end
 
-  // Plan of a copy-on-write change. An insert below the deepest existing node
-  // creates every node from top_q down to target_q. A delete that empties the
-  // target removes it and every parent that it leaves empty, except QL1.
+  // Counts and plan
   assign plan_insert = opcode_q == OP_INSERT;
 
+  plm_update_trie_plan #(
+      .DUAL_STACK(DUAL_STACK)
+  ) u_plan (
+      .insert        (plan_insert),
+      .long_prefix   (long_q),
+      .part2         (part2_q),
+      .walk_level    (walk_q),
+      .target_level  (target_q),
+      .pos           (pos_q),
+      .nibble        (nibble_q),
+      .node          (node_q),
+      .present       (present_q),
+      .children      (count_q),
+      .target        (target),
+      .target_present(target_present),
+      .old_entries   (old_entries_q),
+      .walk_rank     (walk_rank),
+      .walk_children (walk_children),
+      .int_count     (int_count),
+      .hash_count    (hash_count),
+      .int_rank      (int_rank),
+      .hash_rank     (hash_rank),
+      .new_entries   (plan_new_entries),
+      .bucket_new    (plan_bucket_new),
+      .structural    (plan_structural),
+      .top_level     (plan_top),
+      .array_edit    (plan_array_edit),
+      .array_count   (plan_array_count),
+      .publish_root  (plan_publish_root),
+      .publish_level (plan_publish_level),
+      .new_node      (plan_node)
+  );
+
+  // Allocation and release steps
   always_comb begin
-    plan_new_entries = plan_insert ? old_entries_q + ENTRY_W'(1) : old_entries_q - ENTRY_W'(1);
-
-    plan_target = target;
-    if (long_q) plan_target.hash_bm[pos_q] = plan_insert;
-    else plan_target.int_bm[pos_q] = plan_insert;
-    plan_target.result_ptr = '0;
-
-    plan_removed = '0;
-    for (int j = 0; j < LEVELS; j++) begin
-      if (LEVEL_W'(j) == target_q) begin
-        plan_removed[j] = plan_target.int_bm == '0 && plan_target.hash_bm == '0
-            && plan_target.ext_bm == '0;
-      end
-    end
-    for (int j = LEVELS - 2; j >= 0; j--) begin
-      if (LEVEL_W'(j) < target_q) begin
-        plan_removed[j] = plan_removed[j+1] && node_q[j].int_bm == '0
-            && node_q[j].hash_bm == '0 && count_q[j+1] == CHILD_W'(1);
-      end
-    end
-    if (part2_q) plan_removed[0] = 1'b0;
-
-    plan_structural = plan_insert ? !target_present : plan_removed[target_q];
-    plan_top = target_q;
-    for (int j = LEVELS - 1; j >= 0; j--) begin
-      if (plan_insert ? !present_q[j] : plan_removed[j]) plan_top = LEVEL_W'(j);
-    end
-
-    for (int j = 0; j < LEVELS; j++) begin
-      plan_node[j] = present_q[j] ? node_q[j] : '0;
-      if (LEVEL_W'(j) == target_q) begin
-        plan_node[j] = plan_target;
-      end else if (plan_insert && plan_structural && LEVEL_W'(j) >= plan_top
-                   && LEVEL_W'(j) < target_q) begin
-        plan_node[j] = '0;
-        plan_node[j].ext_bm[nibble_q[j]] = 1'b1;
-      end else if (plan_structural && j + 1 == int'(plan_top)) begin
-        plan_node[j].ext_bm[nibble_q[j]] = plan_insert;
-        plan_node[j].child_ptr = '0;
-      end
-    end
+    for (int j = 0; j < LEVELS; j++) level_rams[j] = level_ram(part2_q, LEVEL_W'(j));
   end
 
-  assign insert_chain = plan_insert && structural_q;
-  assign remove_chain = !plan_insert && structural_q;
+  assign new_words = ENTRY_W'(BUCKET_WORDS[new_entries_q]);
+  assign old_words = ENTRY_W'(BUCKET_WORDS[old_entries_q]);
 
-  // Blocks to allocate, old blocks to release and new nodes to write. Each
-  // step is taken from the pending mask, lowest first, and a step that is
-  // not needed costs no cycle.
-  always_comb begin
-    alloc_need = '0;
-    free_need = '0;
-    chain_need = '0;
-    alloc_need[STEP_BUCKET] = bucket_new_q;
-    alloc_need[STEP_ARRAY] = array_edit_q && array_count_q != '0;
-    alloc_need[STEP_PL1] = insert_chain && top_q == '0 && !part2_q;
-    free_need[STEP_BUCKET] = target_present && old_entries_q != '0;
-    free_need[STEP_ARRAY] = array_edit_q && count_q[top_q] != '0;
-    free_need[STEP_PL1] = remove_chain && top_q == '0 && !part2_q;
-    chain_need[0] = alloc_need[STEP_PL1];
-    for (int j = 1; j < LEVELS; j++) begin
-      alloc_need[j+1] = insert_chain && LEVEL_W'(j) > top_q && LEVEL_W'(j) <= target_q;
-      free_need[j+1]  = remove_chain && LEVEL_W'(j) > top_q && LEVEL_W'(j) <= target_q;
-      chain_need[j]   = alloc_need[j+1];
-    end
+  plm_update_trie_blocks #(
+      .DUAL_STACK(DUAL_STACK)
+  ) u_blocks (
+      .clk            (clk),
+      .advance        (advance),
+      .alloc_phase    (state_q == T_ALLOC),
+      .chain_phase    (state_q == T_CHAIN_WRITE),
+      .free_phase     (state_q == T_FREE),
+      .rollback_phase (state_q == T_ROLLBACK),
+      .pending        (pending_q),
+      .allocated      (allocated_q),
+      .insert         (plan_insert),
+      .part2          (part2_q),
+      .structural     (structural_q),
+      .top_level      (top_q),
+      .target_level   (target_q),
+      .level_rams     (level_rams),
+      .bucket_new     (bucket_new_q),
+      .new_words      (new_words),
+      .bucket_old     (target_present && old_entries_q != '0),
+      .old_words      (old_words),
+      .old_bucket_ptr (target.result_ptr),
+      .array_edit     (array_edit_q),
+      .array_count    (array_count_q),
+      .old_array_count(count_q[top_q]),
+      .node           (node_q),
+      .old_pl1_addr   (addr_q[0]),
+      .active_step    (active_step),
+      .steps_left     (steps_left),
+      .active_level   (active_level),
+      .link_bucket    (link_bucket),
+      .link_child     (link_child),
+      .link_parent    (link_parent),
+      .bucket_ptr     (bucket_ptr),
+      .array_ptr      (array_ptr),
+      .chain_ptr      (chain_ptr),
+      .pl1_addr       (pl1_addr),
+      .alloc_want     (alloc_want),
+      .alloc_ram      (alloc_ram),
+      .alloc_class    (alloc_class),
+      .alloc_reserve  (alloc_reserve),
+      .alloc_finish   (alloc_finish),
+      .alloc_ok       (alloc_ok),
+      .alloc_addr     (alloc_addr),
+      .free_want      (free_want),
+      .free_immediate (free_immediate),
+      .free_ram       (free_ram),
+      .free_class     (free_class),
+      .free_addr      (free_addr)
+  );
 
-    unique case (state_q)
-      T_ALLOC:       active = pending_q & alloc_need;
-      T_CHAIN_WRITE: active = pending_q & chain_need;
-      T_FREE:        active = pending_q & free_need;
-      T_ROLLBACK:    active = pending_q & allocated_q;
-      default:       active = '0;
-    endcase
-
-    // Chain writes take bit j for level j, allocations and releases take
-    // bit j + 1 for the one-node array of level j
-    active_step = '0;
-    active_level = '0;
-    step_level = '0;
-    for (int j = STEPS - 1; j >= 0; j--) begin
-      if (active[j]) begin
-        active_step = STEPS'(1) << j;
-        if (j < LEVELS) active_level = LEVEL_W'(j);
-        if (j > 0 && j <= LEVELS) step_level = LEVEL_W'(j - 1);
-      end
-    end
-  end
-
-  assign bucket_writes_left = bucket_new_q && ENTRY_W'(step_q) < words_of(new_entries_q);
+  assign bucket_writes_left = bucket_new_q && ENTRY_W'(step_q) < new_words;
 
   // Memory access wanted by the current state
   always_comb begin
@@ -396,7 +379,7 @@ module plm_update_trie
       end
       T_NODE_READ: begin
         want_valid = 1'b1;
-        want_ram   = ram_select(level_ram(part2_q, walk_q));
+        want_ram   = ram_select(level_rams[walk_q]);
         want_addr  = RES_PTR_W'(read_addr);
       end
       T_WORD_READ: begin
@@ -412,7 +395,7 @@ module plm_update_trie
         want_wdata = NODE_W'(word_q);
       end
       T_BUCKET_READ: begin
-        want_valid = bucket_new_q && ENTRY_W'(step_q) < words_of(old_entries_q);
+        want_valid = bucket_new_q && ENTRY_W'(step_q) < old_words;
         want_ram   = ram_select(RAM_RESULT);
         want_addr  = target.result_ptr + RES_PTR_W'(step_q);
       end
@@ -420,34 +403,34 @@ module plm_update_trie
         want_valid = bucket_writes_left && bucket_word_index == step_q;
         want_ram   = ram_select(RAM_RESULT);
         want_write = 1'b1;
-        want_addr  = bucket_ptr_q + RES_PTR_W'(step_q);
+        want_addr  = bucket_ptr + RES_PTR_W'(step_q);
         want_wdata = NODE_W'(bucket_word);
       end
       T_ARRAY_COPY: begin
         want_valid = array_edit_q && step_q < STEP_W'(array_count_q);
-        want_ram   = ram_select(level_ram(part2_q, top_q));
+        want_ram   = ram_select(level_rams[top_q]);
         if (plan_insert && STRIDE'(step_q) == rank_q[top_q]) begin
           want_write = 1'b1;
-          want_addr  = RES_PTR_W'(array_ptr_q + CHILD_PTR_W'(step_q));
+          want_addr  = RES_PTR_W'(array_ptr + CHILD_PTR_W'(step_q));
           want_wdata = new_node_q[top_q];
         end else if (!copy_loaded_q) begin
           want_addr = RES_PTR_W'(node_q[top_q-LEVEL_W'(1)].child_ptr + CHILD_PTR_W'(copy_source));
         end else begin
           want_write = 1'b1;
-          want_addr  = RES_PTR_W'(array_ptr_q + CHILD_PTR_W'(step_q));
+          want_addr  = RES_PTR_W'(array_ptr + CHILD_PTR_W'(step_q));
           want_wdata = copy_node_q;
         end
       end
       T_CHAIN_WRITE: begin
-        want_valid = active != '0;
+        want_valid = steps_left;
         want_write = 1'b1;
         want_wdata = new_node_q[active_level];
         if (active_level == '0) begin
           want_ram  = ram_select(RAM_PL1);
-          want_addr = RES_PTR_W'(pl1_addr_q);
+          want_addr = RES_PTR_W'(pl1_addr);
         end else begin
-          want_ram  = ram_select(level_ram(part2_q, active_level));
-          want_addr = RES_PTR_W'(chain_ptr_q[active_level]);
+          want_ram  = ram_select(level_rams[active_level]);
+          want_addr = RES_PTR_W'(chain_ptr[active_level]);
         end
       end
       T_PUBLISH: begin
@@ -457,75 +440,16 @@ module plm_update_trie
           want_addr = RES_PTR_W'({family_q && DUAL_STACK, segment_q});
           want_wdata = NODE_W'(seg_root_t'{
               valid: plan_insert,
-              ptr: plan_insert ? pl1_addr_q : '0
+              ptr: plan_insert ? pl1_addr : '0
           });
         end else begin
-          want_ram   = ram_select(level_ram(part2_q, publish_level_q));
+          want_ram   = ram_select(level_rams[publish_level_q]);
           want_addr  = RES_PTR_W'(addr_q[publish_level_q]);
           want_wdata = new_node_q[publish_level_q];
         end
       end
       default: ;
     endcase
-  end
-
-  // Allocations, one per step
-  always_comb begin
-    alloc_want    = active != '0 && state_q == T_ALLOC;
-    alloc_ram     = RAM_RESULT;
-    alloc_class   = '0;
-    alloc_reserve = !plan_insert;
-    if (active_step[STEP_BUCKET]) begin
-      alloc_class = block_class(words_of(new_entries_q));
-    end else if (active_step[STEP_ARRAY]) begin
-      alloc_ram   = level_ram(part2_q, top_q);
-      alloc_class = block_class(ENTRY_W'(array_count_q));
-    end else if (active_step[STEP_PL1]) begin
-      alloc_ram = RAM_PL1;
-    end else begin
-      alloc_ram = level_ram(part2_q, step_level);
-    end
-  end
-
-  // Releases, one per step: old blocks after the publish, or the new ones
-  // after a failure
-  always_comb begin
-    free_want      = active != '0 && (state_q == T_FREE || state_q == T_ROLLBACK);
-    free_immediate = state_q == T_ROLLBACK;
-    free_ram       = RAM_RESULT;
-    free_class     = '0;
-    free_addr      = '0;
-    if (state_q == T_ROLLBACK) begin
-      if (active_step[STEP_BUCKET]) begin
-        free_class = block_class(words_of(new_entries_q));
-        free_addr  = bucket_ptr_q;
-      end else if (active_step[STEP_ARRAY]) begin
-        free_ram   = level_ram(part2_q, top_q);
-        free_class = block_class(ENTRY_W'(array_count_q));
-        free_addr  = RES_PTR_W'(array_ptr_q);
-      end else if (active_step[STEP_PL1]) begin
-        free_ram  = RAM_PL1;
-        free_addr = RES_PTR_W'(pl1_addr_q);
-      end else begin
-        free_ram  = level_ram(part2_q, step_level);
-        free_addr = RES_PTR_W'(chain_ptr_q[step_level]);
-      end
-    end else begin
-      if (active_step[STEP_BUCKET]) begin
-        free_class = block_class(words_of(old_entries_q));
-        free_addr  = target.result_ptr;
-      end else if (active_step[STEP_ARRAY]) begin
-        free_ram   = level_ram(part2_q, top_q);
-        free_class = block_class(ENTRY_W'(count_q[top_q]));
-        free_addr  = RES_PTR_W'(node_q[top_q-LEVEL_W'(1)].child_ptr);
-      end else if (active_step[STEP_PL1]) begin
-        free_ram  = RAM_PL1;
-        free_addr = RES_PTR_W'(addr_q[0]);
-      end else begin
-        free_ram  = level_ram(part2_q, step_level);
-        free_addr = RES_PTR_W'(node_q[step_level-LEVEL_W'(1)].child_ptr);
-      end
-    end
   end
 
   // Bank requests. The PLACE of a long insert with a clear hash bit runs
@@ -591,17 +515,15 @@ module plm_update_trie
         end
 
         T_NODE_STEP: begin
-          rank_q[walk_q+LEVEL_W'(1)] <= STRIDE'(count_ones(
-              32'(node_q[walk_q].ext_bm) & ((32'd1 << nibble_q[walk_q]) - 32'd1)
-          ));
-          count_q[walk_q+LEVEL_W'(1)] <= CHILD_W'(count_ones(32'(node_q[walk_q].ext_bm)));
+          rank_q[walk_q+LEVEL_W'(1)]  <= walk_rank;
+          count_q[walk_q+LEVEL_W'(1)] <= walk_children;
         end
 
         T_NODE_COUNT: begin
-          int_count_q  <= count_ones(32'(target.int_bm));
-          hash_count_q <= count_ones(32'(target.hash_bm));
-          int_rank_q   <= count_ones(32'(target.int_bm) & ((32'd1 << pos_q) - 32'd1));
-          hash_rank_q  <= count_ones(32'(target.hash_bm) & ((32'd1 << pos_q) - 32'd1));
+          int_count_q  <= int_count;
+          hash_count_q <= hash_count;
+          int_rank_q   <= int_rank;
+          hash_rank_q  <= hash_rank;
           bit_set_q    <= target_present && (long_q ? target.hash_bm[pos_q] : target.int_bm[pos_q]);
         end
 
@@ -622,31 +544,20 @@ module plm_update_trie
 
         T_PLAN: begin
           new_entries_q   <= plan_new_entries;
-          bucket_new_q    <= plan_new_entries != '0;
+          bucket_new_q    <= plan_bucket_new;
           structural_q    <= plan_structural;
           top_q           <= plan_top;
-          array_edit_q    <= plan_structural && plan_top != '0;
-          array_count_q   <= plan_insert ? count_q[plan_top] + CHILD_W'(1)
-              : count_q[plan_top] - CHILD_W'(1);
-          publish_root_q  <= plan_structural && plan_top == '0;
-          publish_level_q <= plan_structural ? plan_top - LEVEL_W'(1) : target_q;
+          array_edit_q    <= plan_array_edit;
+          array_count_q   <= plan_array_count;
+          publish_root_q  <= plan_publish_root;
+          publish_level_q <= plan_publish_level;
           new_node_q      <= plan_node;
         end
 
         T_ALLOC: begin
           if (alloc_finish && alloc_ok) begin
-            if (active_step[STEP_BUCKET]) begin
-              bucket_ptr_q <= alloc_addr;
-              new_node_q[target_q].result_ptr <= alloc_addr;
-            end else if (active_step[STEP_ARRAY]) begin
-              array_ptr_q <= CHILD_PTR_W'(alloc_addr);
-              new_node_q[top_q-LEVEL_W'(1)].child_ptr <= CHILD_PTR_W'(alloc_addr);
-            end else if (active_step[STEP_PL1]) begin
-              pl1_addr_q <= PL1_PTR_W'(alloc_addr);
-            end else begin
-              chain_ptr_q[step_level] <= CHILD_PTR_W'(alloc_addr);
-              new_node_q[step_level-LEVEL_W'(1)].child_ptr <= CHILD_PTR_W'(alloc_addr);
-            end
+            if (link_bucket) new_node_q[target_q].result_ptr <= alloc_addr;
+            else if (link_child) new_node_q[link_parent].child_ptr <= CHILD_PTR_W'(alloc_addr);
           end
         end
 
@@ -787,7 +698,7 @@ module plm_update_trie
 
         // One block per step, the front waits for hold-back to drain first
         T_ALLOC: begin
-          if (active == '0) begin
+          if (!steps_left) begin
             step_q  <= '0;
             state_q <= T_BUCKET_READ;
           end else if (alloc_finish) begin
@@ -836,7 +747,7 @@ module plm_update_trie
 
         // New PL1 node and new one-node arrays below it
         T_CHAIN_WRITE: begin
-          if (active == '0) state_q <= long_q && plan_insert ? T_PLACE : T_PUBLISH;
+          if (!steps_left) state_q <= long_q && plan_insert ? T_PLACE : T_PUBLISH;
           else if (access_done) pending_q <= pending_q & ~active_step;
         end
 
@@ -867,7 +778,7 @@ module plm_update_trie
 
         // Old blocks go through hold-back, rolled-back ones are released at once
         T_FREE, T_ROLLBACK: begin
-          if (active == '0) state_q <= T_DONE;
+          if (!steps_left) state_q <= T_DONE;
           else if (free_finish) pending_q <= pending_q & ~active_step;
         end
 

@@ -31,6 +31,8 @@ rtl/plm_update_expand.sv
 rtl/plm_update_bank.sv
 rtl/plm_update_access.sv
 rtl/plm_update_bucket.sv
+rtl/plm_update_trie_plan.sv
+rtl/plm_update_trie_blocks.sv
 rtl/plm_update_trie.sv
 rtl/plm_update_engine.sv
 rtl/plm_update_root.sv
