@@ -530,11 +530,13 @@ the prefixes whose length sits in slot j of their own /32, so one bank holds
 many lengths and its entries carry the length. The bank index is the H3 hash
 of the masked 128-bit key followed by the 8-bit length.
 
-A QL1 bucket ends with four link counts, one per slot, after the next hops
-and hash counts. Every QL1 node has a bucket, so its bucket has at least
-four entries even when the node has no bits. The largest bucket is therefore
-64 entries (30 next hops, 30 hash counts and 4 link counts), 22 words in a
-32-word block.
+The link counts live in a private RAM of plm_update_root, one word of four
+counts per QL1 node address, because the root entry of a /32 and its QL1
+node keep their addresses for life. Lookups never read the counts, so the
+RAM has no slot port. A QL1 bucket therefore holds only next hops and hash
+counts like any other bucket, a QL1 node without bits has none, and the
+largest bucket of either part is 60 entries (30 next hops and 30 hash
+counts) in 20 words of a 32-word block.
 
 IPv6 lookup
 ~~~~~~~~~~~
@@ -618,41 +620,41 @@ parent's child array, so the command still publishes with one write (the
 parent node, or the segment root for a new PL1 node). A delete that empties
 a node removes it from its parent's array, and the removal climbs while the
 parent empties too. In part two the QL1 node plays the part of the PL1
-node, with two differences: it is never created or removed by a trie
-change, and its bucket carries the four link counts at its end.
+node, except that it is never created or removed by a trie change.
 
 plm_update_root owns the root hash and the link banks. Before an insert of
 /33 or longer it finds the root entry, or creates it. Creation allocates a
-QL1 node and a two-word bucket of zero link counts, writes both, and then
+QL1 node, writes it with no bits, clears its word of link counts, and then
 places the root entry (its publish write). An entry that points to an empty
 node changes no answer. After a command that may have emptied the QL1 node,
-the unit removes the root entry and frees the node and its bucket if the
-node has no bit left and every link slot is free. The same release undoes a
-root entry created by an insert that then fails, so a failed command still
-changes no answer. The root entry itself is removed by a write inside the
-releasing command, and only the QL1 node and its bucket pass through
-hold-back.
+the unit removes the root entry and frees the node if the node has no bit
+left and every link count is zero. The same release undoes a root entry
+created by an insert that then fails, so a failed command still changes no
+answer. The root entry itself is removed by a write inside the releasing
+command, and only the QL1 node passes through hold-back.
 
 A link insert takes the slot that already holds its length, or else the
 first free slot, and fails with link full when all four slots hold other
 lengths. The search for a free slot starts at the slot given by the XOR of
 the sixteen 2-bit fields of the /32 and wraps around. With a fixed start,
 every /32 that has a single length above /64 would put it in link bank 0,
-which would fill while the other three stay empty. It places the bank entry, adds one to the slot's count in the QL1
-bucket, and for a newly taken slot writes the root entry with the length
-last, so the bank entry is there before any lookup probes for it. A link
-delete removes the bank entry and subtracts one from the count. When the
-count reaches zero it first clears the slot in the root entry and then
-removes the bank entry, so no lookup probes a slot whose entry is half gone.
-A slot is free again as soon as its length is cleared. A link modify
-rewrites the bank entry in place.
+which would fill while the other three stay empty. It places the bank entry,
+adds one to the slot's count, and for a newly taken slot writes the root
+entry with the length last, so the bank entry is there before any lookup
+probes for it. A link delete removes the bank entry and subtracts one from
+the count. When the count reaches zero it first clears the slot in the root
+entry and then removes the bank entry, so no lookup probes a slot whose
+entry is half gone. A slot is free again as soon as its length is cleared. A
+link modify rewrites the bank entry in place.
 
 The root entry and its QL1 node are removed together, and only when the
 node has no internal, hash or external bit and all four link counts are zero.
 So a /48 and an /80 under one /32, followed by a delete of the /48, leave
 the QL1 node with its link count and the /80 reachable.
 
-The worst command copies a QL1 bucket of 64 entries, 22 words read and 22
-written. An insert that copies it right after a delete whose freed blocks
-must merge (up to nine merges of three accesses each) stays at about 92
-slots with four cuckoo moves, under the limit of 96.
+A command frees at most one result block. A trie delete replaces one
+bucket, and a root release frees only the QL1 node, whose bucket went with
+its last bit. The worst IPv6 command is therefore the IPv4 one (a 60-entry
+bucket copied right after a delete whose freed block merges five times) plus
+the root find, which adds a few slots and stays well under the limit of 96.
+

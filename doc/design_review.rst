@@ -165,8 +165,8 @@ Review of the dual-stack stages
 The IPv6 part of the plan (root hash, part two, link banks, the root unit and
 their write orders and budgets) was reviewed in the same way from the
 requirements and the architecture and interface documents alone, after its
-RTL was written. One fault is serious and not fixed, and it stands in the
-README's known issues.
+RTL was written. One fault is serious. It was fixed by moving the link
+counts out of the QL1 bucket.
 
 .. list-table::
    :header-rows: 1
@@ -187,12 +187,17 @@ README's known issues.
        against 96. The plan's figure of about 92 counted three accesses per
        merge.
      - serious
-     - Not fixed. The proposed fix keeps the link counts in a private RAM of
-       plm_update_root instead of the QL1 bucket, so an empty QL1 node needs
-       no bucket and the worst bucket shrinks to 60 entries, and lets the
-       root find and the bank place overlap the hold-back wait.
-     - not yet; ``v6_ql1_worst`` reaches one merging block (59.75 slots),
-       not this placement of two
+     - The link counts moved into a private RAM of plm_update_root, one
+       word of four counts per QL1 node address. A QL1 bucket now holds
+       only next hops and hash counts (60 entries at most), a QL1 node
+       without bits has no bucket, and a root release frees only the QL1
+       node, so a command frees at most one result block.
+     - ``v6_merge_budget`` builds this placement (B's /49 blocks each at the
+       start of a fresh chunk, the /61's buckets full) and measures the
+       insert alone and after the delete, with and without the release of
+       B's root entry: at most 51.50 slots. ``v6_ql1_worst`` measures the
+       60-entry bucket rows at most 56.75. ``unit_root`` checks the counts
+       against its model.
    * - Insert into a full IPv6 bank, root hash or link bank. The interface
        gave bank full only for /25 to /32, so a testbench could not tell
        which status is right.
@@ -214,8 +219,8 @@ README's known issues.
        a stale entry pointing at a freed QL1 node.
      - minor
      - The text now says the root entry is removed inside the releasing
-       command and only the QL1 node and its bucket pass through hold-back,
-       which is what the RTL does.
+       command and only the QL1 node passes through hold-back, which is
+       what the RTL does.
      - ``v6_link_keep``, ``v6_same_path`` (routes deleted and inserted
        again under the same /32); ``unit_root``
    * - An IPv4 key whose ignored bits 95 to 92 match an IPv6 /33 would hit

@@ -311,9 +311,10 @@ described above, with these differences.
      - 9 x 21
      - 0 PL1, 1 PL2, 2 result, 3 PL3, 4 PL4, 5 QL1, 6 QL2, 7 QL3, 8 QL4
 
-A root entry counts as one entry of the root hash, and a QL1 node always
-owns a result block, so the result count grows by two words for every /32
-that has a prefix longer than /32 below it. After the reserves are filled,
+Every /32 that has a prefix longer than /32 below it takes one entry of the
+root hash and one QL1 node. Like any other node, a QL1 node owns a result
+block only while it holds a next hop or a hash count, so prefixes longer
+than /64 take no result words. After the reserves are filled,
 ``pool_words_used`` starts at 1 for PL1 and QL1, 31 for PL2, PL3, PL4, QL2,
 QL3 and QL4, and 63 for the result RAM.
 

@@ -312,7 +312,7 @@ module plm_core
       .words_used (pool_words_used)
   );
 
-  // Engine first on the part-one node RAMs of both builds
+  // Engine first on the part-one node and result RAMs of both builds
   plm_mem_mux u_pl1_mux (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -327,6 +327,14 @@ module plm_core
       .primary  (pl2_engine),
       .secondary(pl2_alloc),
       .ram      (pl2_mem)
+  );
+
+  plm_mem_mux u_result_mux (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .primary  (result_engine),
+      .secondary(result_alloc),
+      .ram      (result_mem)
   );
 
   if (DUAL_STACK) begin : g_ds
@@ -348,15 +356,13 @@ module plm_core
     plm_part2_if part2_root ();
     plm_gate_if #(.BANKS(V6_BANKS)) v6_gate ();
 
-    // Part-two node RAMs, and QL1 and result behind the root unit
+    // Part-two node RAMs, and QL1 behind the root unit
     plm_mem_if #(.ADDR_W(QL1_ADDR_W), .DATA_W(NODE_W)) ql1_mem ();
     plm_mem_if #(.ADDR_W(QL2_ADDR_W), .DATA_W(NODE_W)) ql2_mem ();
     plm_mem_if #(.ADDR_W(QL3_ADDR_W), .DATA_W(NODE_W)) ql3_mem ();
     plm_mem_if #(.ADDR_W(QL4_ADDR_W), .DATA_W(NODE_W)) ql4_mem ();
     plm_mem_if #(.ADDR_W(QL1_ADDR_W), .DATA_W(NODE_W)) ql1_root ();
     plm_mem_if #(.ADDR_W(QL1_ADDR_W), .DATA_W(NODE_W)) ql1_update ();
-    plm_mem_if #(.ADDR_W(RESULT_ADDR_W), .DATA_W(RESULT_W)) result_root ();
-    plm_mem_if #(.ADDR_W(RESULT_ADDR_W), .DATA_W(RESULT_W)) result_update ();
 
     // IPv6, root and link bank groups
     plm_mem_if #(.ADDR_W(V6_BANK_ADDR_W), .DATA_W(V6_BUCKET_W)) v6_bank_mem[2*V6_BANKS] ();
@@ -419,7 +425,7 @@ module plm_core
     // Root hash and link commands
     plm_update_root #(
         .QL1_DEPTH   (QL1_DEPTH),
-        .RESULT_DEPTH(RESULT_DEPTH)
+        .LINK_BUCKETS(LINK_BUCKETS)
     ) u_update_root (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -429,7 +435,6 @@ module plm_core
         .root_bank_op (root_bank_op),
         .link_bank_op (link_bank_op),
         .ql1_port     (ql1_root),
-        .result_port  (result_root),
         .alloc        (root_alloc)
     );
 
@@ -536,7 +541,7 @@ module plm_core
         .ram      (ql4_mem)
     );
 
-    // QL1 and result: engine, then the root unit, then the allocator
+    // QL1: engine, then the root unit, then the allocator
     plm_mem_mux u_ql1_update_mux (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -551,22 +556,6 @@ module plm_core
         .primary  (ql1_update),
         .secondary(ql1_alloc),
         .ram      (ql1_mem)
-    );
-
-    plm_mem_mux u_result_update_mux (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .primary  (result_engine),
-        .secondary(result_root),
-        .ram      (result_update)
-    );
-
-    plm_mem_mux u_result_mux (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .primary  (result_update),
-        .secondary(result_alloc),
-        .ram      (result_mem)
     );
 
     // Occupancy of the IPv6, root and link banks
@@ -600,14 +589,6 @@ module plm_core
     assign alloc.holdback_empty      = pool_alloc.holdback_empty;
 
     assign bank_sweep_busy           = v4_sweep_busy;
-
-    plm_mem_mux u_result_mux (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .primary  (result_engine),
-        .secondary(result_alloc),
-        .ram      (result_mem)
-    );
 
     // No IPv6 stage answers
     assign part2_match.hit  = 1'b0;

@@ -64,9 +64,10 @@ package plm_pkg;
   localparam int unsigned CLASS_W = 3;
 
   // A bucket holds the next hops in internal rank order, then one count per
-  // hash bit. A QL1 bucket ends with the counts of the four link slots.
+  // hash bit. QL1 buckets are built the same way, because the link counts of
+  // plm_ds live in a RAM of plm_update_root.
   localparam int unsigned LINK_SLOTS = 4;
-  localparam int unsigned BUCKET_ENTRIES = INT_BM_W + HASH_BM_W + LINK_SLOTS;
+  localparam int unsigned BUCKET_ENTRIES = INT_BM_W + HASH_BM_W;
   localparam int unsigned BUCKET_ENTRY_W = $clog2(BUCKET_ENTRIES + 1);
   localparam int unsigned BUCKET_INDEXES = 1 << BUCKET_ENTRY_W;
   localparam int unsigned BUCKET_WORD_W = BUCKET_ENTRY_W - 1;

@@ -1,13 +1,15 @@
 // Root hash and link banks of plm_ds. The unit finds, creates and releases the
-// root entry of a /32 together with its QL1 node and two-word bucket, and runs
-// whole /65 to /128 commands: link slot choice, link bank entry, link count in
-// the QL1 bucket and link length in the root entry. It makes one slot access or
-// sub-unit request at a time, and every visible write waits for the fence.
+// root entry of a /32 together with its QL1 node, and runs whole /65 to /128
+// commands: link slot choice, link bank entry, link count and link length in
+// the root entry. The link counts sit in a private RAM with one word of four
+// counts per QL1 node address, which no lookup reads. The unit makes one slot
+// access or sub-unit request at a time, and every visible write waits for the
+// fence.
 module plm_update_root
   import plm_pkg::*;
 #(
     parameter int unsigned QL1_DEPTH = 32768,
-    parameter int unsigned RESULT_DEPTH = 288768
+    parameter int unsigned LINK_BUCKETS = 256
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -17,44 +19,37 @@ module plm_update_root
           plm_bank_op_if.engine root_bank_op,
           plm_bank_op_if.engine link_bank_op,
           plm_mem_if.master     ql1_port,
-          plm_mem_if.master     result_port,
           plm_alloc_if.engine   alloc
 );
 
   localparam int unsigned QL1_ADDR_W = $clog2(QL1_DEPTH);
-  localparam int unsigned RESULT_ADDR_W = $clog2(RESULT_DEPTH);
-  localparam int unsigned ADDR_W = QL1_ADDR_W > RESULT_ADDR_W ? QL1_ADDR_W : RESULT_ADDR_W;
-  localparam int unsigned ENTRY_W = BUCKET_ENTRY_W;
   localparam int unsigned SLOT_W = $clog2(LINK_SLOTS);
   localparam int unsigned LINK_LAST_LEN = KEY_W;
+  localparam int unsigned NODE_BM_W = INT_BM_W + EXT_BM_W + HASH_BM_W;
 
-  // A QL1 node without bits still owns a bucket of its link counts
-  localparam int unsigned EMPTY_BUCKET_WORDS = int'(BUCKET_WORDS[LINK_SLOTS]);
-  localparam logic [CLASS_W-1:0] EMPTY_BUCKET_CLASS = CLASS_W'($clog2(EMPTY_BUCKET_WORDS));
-  localparam int unsigned STEP_W = $clog2(EMPTY_BUCKET_WORDS);
+  // A slot count must hold every entry of one link bank and its stash
+  localparam int unsigned COUNT_W = $clog2(2 * BUCKET_WAYS * LINK_BUCKETS + STASH_DEPTH + 1);
+  localparam int unsigned COUNT_WORD_W = LINK_SLOTS * COUNT_W;
+
+  typedef logic [LINK_SLOTS-1:0][COUNT_W-1:0] count_word_t;
 
   typedef enum logic [4:0] {
     S_IDLE,
     S_ROOT_FIND,
     S_NODE_ALLOC,
-    S_BUCKET_ALLOC,
-    S_BUCKET_CLEAR,
     S_NODE_WRITE,
     S_ROOT_PLACE,
     S_SLOT_PICK,
     S_LINK_FIND,
-    S_NODE_READ,
-    S_NODE_COUNT,
-    S_COUNT_ENTRY,
-    S_COUNT_ADDR,
     S_COUNT_READ,
+    S_COUNT_LOAD,
     S_COUNT_CHECK,
     S_LINK_PLACE,
     S_LINK_REMOVE,
     S_LINK_MODIFY,
-    S_COUNT_UPDATE,
     S_COUNT_WRITE,
     S_ROOT_LINK,
+    S_NODE_READ,
     S_RELEASE_CHECK,
     S_ROOT_REMOVE,
     S_FREE,
@@ -67,101 +62,73 @@ module plm_update_root
     ACC_READ
   } access_e;
 
-  // Adder tree over one 30-bit bitmap
-  function automatic logic [ENTRY_W-1:0] bitmap_ones(logic [INT_BM_W-1:0] bitmap);
-    logic [31:0]      bits;
-    logic [15:0][1:0] pairs;
-    logic [ 7:0][2:0] quads;
-    logic [ 3:0][3:0] octets;
-    logic [ 1:0][4:0] halves;
-    bits = 32'(bitmap);
-    for (int i = 0; i < 16; i++) pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
-    for (int i = 0; i < 8; i++) quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
-    for (int i = 0; i < 4; i++) octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
-    for (int i = 0; i < 2; i++) halves[i] = 5'(octets[2*i]) + 5'(octets[2*i+1]);
-    return ENTRY_W'(halves[0]) + ENTRY_W'(halves[1]);
-  endfunction
-
   // Command
-  state_e                         state_q;
-  logic       [              1:0] op_q;
-  logic       [              2:0] opcode_q;
-  logic       [        LEN_W-1:0] len_q;
-  logic       [         NH_W-1:0] nh_q;
-  logic       [   ROOT_KEY_W-1:0] root_key_q;
-  logic       [   LINK_KEY_W-1:0] link_key_q;
-  status_e                        status_q;
-  logic                           found_q;
-  logic                           created_q;
-  logic                           bad_command;
-  logic                           link_insert;
-  logic                           link_delete;
+  state_e                       state_q;
+  logic        [           1:0] op_q;
+  logic        [           2:0] opcode_q;
+  logic        [     LEN_W-1:0] len_q;
+  logic        [      NH_W-1:0] nh_q;
+  logic        [ROOT_KEY_W-1:0] root_key_q;
+  logic        [LINK_KEY_W-1:0] link_key_q;
+  status_e                      status_q;
+  logic                         found_q;
+  logic                         created_q;
+  logic                         bad_command;
+  logic                         link_insert;
+  logic                         link_delete;
 
-  // Root entry, QL1 node and link count
-  root_data_t                     root_q;
-  node_t                          node_q;
-  logic                           node_known_q;
-  logic                           node_taken_q;
-  logic                           bucket_taken_q;
-  logic       [       SLOT_W-1:0] slot_q;
-  logic                           slot_new_q;
-  logic       [      ENTRY_W-1:0] int_count_q;
-  logic       [      ENTRY_W-1:0] hash_count_q;
-  logic       [      ENTRY_W-1:0] entry_q;
-  logic       [       ADDR_W-1:0] word_addr_q;
-  logic       [RESULT_LANE_W-1:0] lane_q;
-  logic       [     RESULT_W-1:0] word_q;
-  logic       [     RESULT_W-1:0] word_updated;
-  logic                           count_last_q;
-  logic                           node_empty;
-  logic       [       STEP_W-1:0] step_q;
-  logic                           immediate_q;
+  // Root entry, QL1 node and link counts
+  root_data_t                   root_q;
+  logic        [ NODE_BM_W-1:0] node_bm_q;
+  count_word_t                  counts_q;
+  count_word_t                  counts_updated;
+  logic        [    SLOT_W-1:0] slot_q;
+  logic                         slot_new_q;
+  logic                         count_last_q;
+  logic                         node_empty;
+  logic                         immediate_q;
 
   // Slot choice
-  logic                           slot_match;
-  logic       [       SLOT_W-1:0] slot_match_index;
-  logic                           slot_free;
-  logic       [       SLOT_W-1:0] slot_start;
-  logic       [       SLOT_W-1:0] slot_free_index;
+  logic                         slot_match;
+  logic        [    SLOT_W-1:0] slot_match_index;
+  logic                         slot_free;
+  logic        [    SLOT_W-1:0] slot_start;
+  logic        [    SLOT_W-1:0] slot_free_index;
 
-  // Slot accesses
-  access_e                        access_q;
-  logic                           port_result_q;
-  logic       [              1:0] port_req_q;
-  logic                           write_q;
-  logic       [       ADDR_W-1:0] addr_q;
-  logic       [       NODE_W-1:0] wdata_q;
-  logic                           taken;
-  logic                           returned;
-  logic                           access_done;
-  logic       [       NODE_W-1:0] mem_rdata;
+  // QL1 slot accesses
+  access_e                      access_q;
+  logic                         port_req_q;
+  logic                         write_q;
+  logic                         want_access;
+  logic                         want_write;
+  logic                         taken;
+  logic                         returned;
+  logic                         access_done;
+  logic        [ NODE_BM_W-1:0] read_bm;
 
-  logic                           want_valid;
-  logic                           want_result;
-  logic                           want_write;
-  logic       [       ADDR_W-1:0] want_addr;
-  logic       [       NODE_W-1:0] want_wdata;
+  // Count RAM
+  logic                         count_read;
+  logic                         count_write;
+  logic                         count_en_q;
+  logic                         count_write_q;
+  logic        [QL1_ADDR_W-1:0] count_addr_q;
+  count_word_t                  count_wdata_q;
+  count_word_t                  count_rdata;
 
   // Bank, allocation and free requests
-  logic                           root_req_q;
-  logic       [              1:0] root_opcode_q;
-  logic                           root_want;
-  logic       [              1:0] root_want_opcode;
-  logic                           root_finish;
-  logic                           link_req_q;
-  logic       [              1:0] link_opcode_q;
-  logic                           link_want;
-  logic       [              1:0] link_want_opcode;
-  logic                           link_finish;
+  logic                         root_req_q;
+  logic        [           1:0] root_opcode_q;
+  logic                         root_want;
+  logic        [           1:0] root_want_opcode;
+  logic                         root_finish;
+  logic                         link_req_q;
+  logic        [           1:0] link_opcode_q;
+  logic                         link_want;
+  logic        [           1:0] link_want_opcode;
+  logic                         link_finish;
 
-  logic                           alloc_req_q;
-  logic       [   RAM_CODE_W-1:0] alloc_ram_q;
-  logic       [      CLASS_W-1:0] alloc_class_q;
-  logic                           free_req_q;
-  logic       [   RAM_CODE_W-1:0] free_ram_q;
-  logic       [      CLASS_W-1:0] free_class_q;
-  logic       [    RES_PTR_W-1:0] free_addr_q;
-  logic                           want_free;
+  logic                         alloc_req_q;
+  logic                         free_req_q;
 
   assign bad_command = op.op == op.ROOT_LINK && (op.len < LEN_W'(LINK_FIRST_LEN)
       || op.len > LEN_W'(LINK_LAST_LEN) || !(op.opcode inside {OP_INSERT, OP_DELETE, OP_MODIFY}));
@@ -191,32 +158,33 @@ module plm_update_root
   assign root_finish = pipe.advance && root_req_q && root_bank_op.done;
   assign link_finish = pipe.advance && link_req_q && link_bank_op.done;
 
-  // Allocator port
+  // Allocator port, QL1 nodes only
   assign alloc.alloc_req = alloc_req_q;
-  assign alloc.alloc_ram = alloc_ram_q;
-  assign alloc.alloc_class = alloc_class_q;
+  assign alloc.alloc_ram = RAM_QL1;
+  assign alloc.alloc_class = '0;
   assign alloc.alloc_reserve = 1'b0;
   assign alloc.free_req = free_req_q;
   assign alloc.free_immediate = immediate_q;
-  assign alloc.free_ram = free_ram_q;
-  assign alloc.free_class = free_class_q;
-  assign alloc.free_addr = free_addr_q;
+  assign alloc.free_ram = RAM_QL1;
+  assign alloc.free_class = '0;
+  assign alloc.free_addr = RES_PTR_W'(root_q.ql1_ptr);
 
-  // RAM ports
-  assign ql1_port.req = port_req_q[0];
+  // QL1 port. The only node the unit writes is an empty one.
+  assign ql1_port.req = port_req_q;
   assign ql1_port.write = write_q;
-  assign ql1_port.addr = addr_q[QL1_ADDR_W-1:0];
-  assign ql1_port.wdata = wdata_q;
-  assign result_port.req = port_req_q[1];
-  assign result_port.write = write_q;
-  assign result_port.addr = addr_q[RESULT_ADDR_W-1:0];
-  assign result_port.wdata = wdata_q[RESULT_W-1:0];
+  assign ql1_port.addr = QL1_ADDR_W'(root_q.ql1_ptr);
+  assign ql1_port.wdata = '0;
 
-  assign taken = pipe.advance && |({result_port.slot, ql1_port.slot} & port_req_q);
-  assign returned = pipe.advance && (port_result_q ? result_port.rvalid : ql1_port.rvalid);
-  assign mem_rdata = port_result_q ? NODE_W'(result_port.rdata) : ql1_port.rdata;
+  assign taken = pipe.advance && ql1_port.slot && port_req_q;
+  assign returned = pipe.advance && ql1_port.rvalid;
   assign access_done = (access_q == ACC_ISSUED && taken && write_q)
       || (access_q == ACC_READ && returned);
+
+  // Internal, external and hash bitmaps of the node read
+  assign read_bm = ql1_port.rdata[CHILD_PTR_W+RES_PTR_W+:NODE_BM_W];
+
+  assign want_access = state_q == S_NODE_WRITE || state_q == S_NODE_READ;
+  assign want_write = state_q == S_NODE_WRITE;
 
   // Free slots are searched from a start that the /32 picks. With a fixed
   // start every /32 with one long length would put it in link bank 0.
@@ -247,59 +215,49 @@ module plm_update_root
     end
   end
 
-  assign node_empty = node_q.int_bm == '0 && node_q.hash_bm == '0 && node_q.ext_bm == '0
-      && root_q.link_len == '0;
+  assign node_empty = node_bm_q == '0 && counts_q == '0;
 
-  // Count changed in its lane
+  // Count of the slot one up or one down
   always_comb begin
-    logic [NH_W-1:0] count;
-    count = result_lane(word_q, lane_q);
-    count = link_insert ? count + NH_W'(1) : count - NH_W'(1);
-    word_updated = word_q;
-    for (int lane = 0; lane < RESULT_LANES; lane++) begin
-      if (lane_q == RESULT_LANE_W'(lane)) word_updated[lane*NH_W+:NH_W] = count;
+    counts_updated = counts_q;
+    for (int slot = 0; slot < LINK_SLOTS; slot++) begin
+      if (slot_q == SLOT_W'(slot)) begin
+        counts_updated[slot] = link_insert ? counts_q[slot] + COUNT_W'(1)
+                                           : counts_q[slot] - COUNT_W'(1);
+      end
     end
   end
 
-  // Memory access of the current state
-  always_comb begin
-    want_valid  = 1'b0;
-    want_result = 1'b0;
-    want_write  = 1'b0;
-    want_addr   = '0;
-    want_wdata  = '0;
-    unique case (state_q)
-      S_BUCKET_CLEAR: begin
-        want_valid  = 1'b1;
-        want_result = 1'b1;
-        want_write  = 1'b1;
-        want_addr   = ADDR_W'(node_q.result_ptr + RES_PTR_W'(step_q));
-      end
-      S_NODE_WRITE: begin
-        want_valid = 1'b1;
-        want_write = 1'b1;
-        want_addr  = ADDR_W'(root_q.ql1_ptr);
-        want_wdata = node_q;
-      end
-      S_NODE_READ: begin
-        want_valid = 1'b1;
-        want_addr  = ADDR_W'(root_q.ql1_ptr);
-      end
-      S_COUNT_READ: begin
-        want_valid  = 1'b1;
-        want_result = 1'b1;
-        want_addr   = word_addr_q;
-      end
-      S_COUNT_WRITE: begin
-        want_valid  = 1'b1;
-        want_result = 1'b1;
-        want_write  = 1'b1;
-        want_addr   = word_addr_q;
-        want_wdata  = NODE_W'(word_q);
-      end
-      default: ;
-    endcase
+  // Count RAM. A link command reads its word while the link bank searches,
+  // creation clears the word once the node is written, and the command writes
+  // the changed count after its bank entry. The RAM is private, so none of
+  // this waits for the fence.
+  assign count_read  = state_q == S_SLOT_PICK || state_q == S_COUNT_READ;
+  assign count_write = (state_q == S_NODE_WRITE && access_done) || state_q == S_COUNT_WRITE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_en_q    <= 1'b0;
+      count_write_q <= 1'b0;
+    end else begin
+      count_en_q    <= pipe.advance && (count_read || count_write);
+      count_write_q <= count_write;
+    end
+    count_addr_q  <= QL1_ADDR_W'(root_q.ql1_ptr);
+    count_wdata_q <= state_q == S_COUNT_WRITE ? counts_updated : '0;
   end
+
+  plm_ram #(
+      .DEPTH(QL1_DEPTH),
+      .WIDTH(COUNT_WORD_W)
+  ) u_count_ram (
+      .clk  (clk),
+      .en   (count_en_q),
+      .write(count_write_q),
+      .addr (count_addr_q),
+      .wdata(count_wdata_q),
+      .rdata(count_rdata)
+  );
 
   // Bank op of the current state
   always_comb begin
@@ -338,34 +296,25 @@ module plm_update_root
     endcase
   end
 
-  // Node first, then its bucket. A rollback skips what it never took.
-  assign want_free = !immediate_q || (step_q == '0 ? node_taken_q : bucket_taken_q);
-
-  // Slot accesses, one at a time. Writes wait for the command fence.
+  // QL1 accesses, one at a time. The write waits for the command fence.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_q      <= ACC_IDLE;
-      port_result_q <= 1'b0;
-      port_req_q    <= '0;
-      write_q       <= 1'b0;
-      addr_q        <= '0;
-      wdata_q       <= '0;
+      access_q   <= ACC_IDLE;
+      port_req_q <= 1'b0;
+      write_q    <= 1'b0;
     end else if (pipe.advance) begin
       unique case (access_q)
         ACC_IDLE: begin
-          if (want_valid && (!want_write || fence_reached)) begin
-            access_q      <= ACC_ISSUED;
-            port_result_q <= want_result;
-            port_req_q    <= want_result ? 2'b10 : 2'b01;
-            write_q       <= want_write;
-            addr_q        <= want_addr;
-            wdata_q       <= want_wdata;
+          if (want_access && (!want_write || fence_reached)) begin
+            access_q   <= ACC_ISSUED;
+            port_req_q <= 1'b1;
+            write_q    <= want_write;
           end
         end
         ACC_ISSUED: begin
           if (taken) begin
             access_q   <= write_q ? ACC_IDLE : ACC_READ;
-            port_req_q <= '0;
+            port_req_q <= 1'b0;
           end
         end
         default: begin
@@ -406,42 +355,31 @@ module plm_update_root
   // Command state machine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q        <= S_IDLE;
-      op_q           <= '0;
-      opcode_q       <= '0;
-      status_q       <= ST_OK;
-      found_q        <= 1'b0;
-      created_q      <= 1'b0;
-      root_q         <= '0;
-      node_q         <= '0;
-      node_known_q   <= 1'b0;
-      node_taken_q   <= 1'b0;
-      bucket_taken_q <= 1'b0;
-      step_q         <= '0;
-      immediate_q    <= 1'b0;
-      alloc_req_q    <= 1'b0;
-      alloc_ram_q    <= RAM_QL1;
-      alloc_class_q  <= '0;
-      free_req_q     <= 1'b0;
-      free_ram_q     <= RAM_QL1;
-      free_class_q   <= '0;
-      free_addr_q    <= '0;
+      state_q     <= S_IDLE;
+      op_q        <= '0;
+      opcode_q    <= '0;
+      status_q    <= ST_OK;
+      found_q     <= 1'b0;
+      created_q   <= 1'b0;
+      root_q      <= '0;
+      node_bm_q   <= '0;
+      counts_q    <= '0;
+      immediate_q <= 1'b0;
+      alloc_req_q <= 1'b0;
+      free_req_q  <= 1'b0;
     end else if (pipe.advance) begin
       unique case (state_q)
         S_IDLE: begin
           if (op.req) begin
-            op_q           <= op.op;
-            opcode_q       <= op.opcode;
-            len_q          <= op.len;
-            nh_q           <= op.nh;
-            root_key_q     <= op.key[KEY_W-1-:ROOT_KEY_W];
-            link_key_q     <= {key_mask(op.key, int'(op.len)), op.len};
-            status_q       <= ST_OK;
-            found_q        <= 1'b0;
-            created_q      <= 1'b0;
-            node_known_q   <= 1'b0;
-            node_taken_q   <= 1'b0;
-            bucket_taken_q <= 1'b0;
+            op_q       <= op.op;
+            opcode_q   <= op.opcode;
+            len_q      <= op.len;
+            nh_q       <= op.nh;
+            root_key_q <= op.key[KEY_W-1-:ROOT_KEY_W];
+            link_key_q <= {key_mask(op.key, int'(op.len)), op.len};
+            status_q   <= ST_OK;
+            found_q    <= 1'b0;
+            created_q  <= 1'b0;
             if (bad_command) begin
               status_q <= ST_BAD_CMD;
               state_q  <= S_DONE;
@@ -457,7 +395,7 @@ module plm_update_root
             root_q  <= root_bank_op.found ? root_data_t'(root_bank_op.found_data) : '0;
             unique case (op_q)
               op.ROOT_ENSURE: state_q <= root_bank_op.found ? S_DONE : S_NODE_ALLOC;
-              op.ROOT_RELEASE: state_q <= root_bank_op.found ? S_NODE_READ : S_DONE;
+              op.ROOT_RELEASE: state_q <= root_bank_op.found ? S_COUNT_READ : S_DONE;
               op.ROOT_LINK: begin
                 if (root_bank_op.found) begin
                   state_q <= S_SLOT_PICK;
@@ -473,37 +411,22 @@ module plm_update_root
           end
         end
 
-        // Root entry creation. The allocations wait until hold-back has
-        // drained, so that their answers never depend on lookup traffic.
-        S_NODE_ALLOC, S_BUCKET_ALLOC: begin
+        // Root entry creation. The allocation waits until hold-back has
+        // drained, so that its answer never depends on lookup traffic.
+        S_NODE_ALLOC: begin
           if (!alloc_req_q) begin
-            alloc_req_q   <= alloc.holdback_empty;
-            alloc_ram_q   <= state_q == S_NODE_ALLOC ? RAM_QL1 : RAM_RESULT;
-            alloc_class_q <= state_q == S_NODE_ALLOC ? '0 : EMPTY_BUCKET_CLASS;
+            alloc_req_q <= alloc.holdback_empty;
           end else if (alloc.alloc_done) begin
             alloc_req_q <= 1'b0;
             if (!alloc.alloc_ok) begin
-              status_q    <= ST_NO_SPACE;
-              step_q      <= '0;
-              immediate_q <= 1'b1;
-              state_q     <= state_q == S_NODE_ALLOC ? S_DONE : S_FREE;
-            end else if (state_q == S_NODE_ALLOC) begin
-              node_taken_q   <= 1'b1;
-              root_q.ql1_ptr <= CHILD_PTR_W'(alloc.alloc_addr);
-              state_q        <= S_BUCKET_ALLOC;
+              status_q <= ST_NO_SPACE;
+              state_q  <= S_DONE;
             end else begin
-              bucket_taken_q <= 1'b1;
-              node_q         <= '{result_ptr: alloc.alloc_addr, default: '0};
-              step_q         <= '0;
-              state_q        <= S_BUCKET_CLEAR;
+              root_q.ql1_ptr <= CHILD_PTR_W'(alloc.alloc_addr);
+              node_bm_q      <= '0;
+              counts_q       <= '0;
+              state_q        <= S_NODE_WRITE;
             end
-          end
-        end
-
-        S_BUCKET_CLEAR: begin
-          if (access_done) begin
-            step_q <= step_q + STEP_W'(1);
-            if (step_q == STEP_W'(EMPTY_BUCKET_WORDS - 1)) state_q <= S_NODE_WRITE;
           end
         end
 
@@ -516,13 +439,11 @@ module plm_update_root
           if (root_finish) begin
             if (root_bank_op.full) begin
               status_q    <= ST_BANK_FULL;
-              step_q      <= '0;
               immediate_q <= 1'b1;
               state_q     <= S_FREE;
             end else begin
-              created_q    <= 1'b1;
-              node_known_q <= 1'b1;
-              state_q      <= op_q == op.ROOT_LINK ? S_SLOT_PICK : S_DONE;
+              created_q <= 1'b1;
+              state_q   <= op_q == op.ROOT_LINK ? S_SLOT_PICK : S_DONE;
             end
           end
         end
@@ -548,48 +469,26 @@ module plm_update_root
               status_q <= link_insert ? ST_EXISTS : ST_NOT_FOUND;
               state_q  <= created_q ? S_RELEASE_CHECK : S_DONE;
             end else begin
-              state_q <= node_known_q ? S_NODE_COUNT : S_NODE_READ;
+              state_q <= S_COUNT_LOAD;
             end
           end
         end
 
-        S_NODE_READ: begin
-          if (access_done) begin
-            node_q  <= node_t'(mem_rdata);
-            state_q <= op_q == op.ROOT_RELEASE ? S_RELEASE_CHECK : S_NODE_COUNT;
-          end
-        end
+        S_COUNT_READ: state_q <= S_COUNT_LOAD;
 
-        // Link count j is bucket entry int + hash + j
-        S_NODE_COUNT: begin
-          int_count_q  <= bitmap_ones(node_q.int_bm);
-          hash_count_q <= bitmap_ones(node_q.hash_bm);
-          state_q      <= S_COUNT_ENTRY;
-        end
-
-        S_COUNT_ENTRY: begin
-          entry_q <= int_count_q + hash_count_q + ENTRY_W'(slot_q);
-          state_q <= S_COUNT_ADDR;
-        end
-
-        S_COUNT_ADDR: begin
-          word_addr_q <= ADDR_W'(node_q.result_ptr + RES_PTR_W'(ENTRY_WORD[entry_q]));
-          lane_q      <= ENTRY_LANE[entry_q];
-          state_q     <= S_COUNT_READ;
-        end
-
-        S_COUNT_READ: begin
-          if (access_done) begin
-            word_q  <= mem_rdata[RESULT_W-1:0];
-            state_q <= S_COUNT_CHECK;
+        // Read data is good once no count read is in flight
+        S_COUNT_LOAD: begin
+          if (!count_en_q) begin
+            counts_q <= count_rdata;
+            state_q  <= op_q == op.ROOT_RELEASE ? S_NODE_READ : S_COUNT_CHECK;
           end
         end
 
         S_COUNT_CHECK: begin
-          count_last_q <= result_lane(word_q, lane_q) == NH_W'(1);
+          count_last_q <= counts_q[slot_q] == COUNT_W'(1);
           if (link_insert) begin
             state_q <= S_LINK_PLACE;
-          end else if (result_lane(word_q, lane_q) == NH_W'(1)) begin
+          end else if (counts_q[slot_q] == COUNT_W'(1)) begin
             // The last prefix of its length leaves the root entry first
             root_q.link_len[slot_q] <= '0;
             state_q <= S_ROOT_LINK;
@@ -604,13 +503,13 @@ module plm_update_root
               status_q <= ST_BANK_FULL;
               state_q  <= created_q ? S_RELEASE_CHECK : S_DONE;
             end else begin
-              state_q <= S_COUNT_UPDATE;
+              state_q <= S_COUNT_WRITE;
             end
           end
         end
 
         S_LINK_REMOVE: begin
-          if (link_finish) state_q <= S_COUNT_UPDATE;
+          if (link_finish) state_q <= S_COUNT_WRITE;
         end
 
         S_LINK_MODIFY: begin
@@ -620,22 +519,16 @@ module plm_update_root
           end
         end
 
-        S_COUNT_UPDATE: begin
-          word_q  <= word_updated;
-          state_q <= S_COUNT_WRITE;
-        end
-
         // A new length enters the root entry last
         S_COUNT_WRITE: begin
-          if (access_done) begin
-            if (link_insert && slot_new_q) begin
-              root_q.link_len[slot_q] <= len_q;
-              state_q <= S_ROOT_LINK;
-            end else if (link_delete && count_last_q) begin
-              state_q <= S_RELEASE_CHECK;
-            end else begin
-              state_q <= S_DONE;
-            end
+          counts_q <= counts_updated;
+          if (link_insert && slot_new_q) begin
+            root_q.link_len[slot_q] <= len_q;
+            state_q <= S_ROOT_LINK;
+          end else if (link_delete && count_last_q) begin
+            state_q <= S_NODE_READ;
+          end else begin
+            state_q <= S_DONE;
           end
         end
 
@@ -643,9 +536,15 @@ module plm_update_root
           if (root_finish) state_q <= link_insert ? S_DONE : S_LINK_REMOVE;
         end
 
-        // Root entry and QL1 node leave together, through hold-back
+        S_NODE_READ: begin
+          if (access_done) begin
+            node_bm_q <= read_bm;
+            state_q   <= S_RELEASE_CHECK;
+          end
+        end
+
+        // Root entry and QL1 node leave together, the node through hold-back
         S_RELEASE_CHECK: begin
-          step_q      <= '0;
           immediate_q <= 1'b0;
           state_q     <= node_empty ? S_ROOT_REMOVE : S_DONE;
         end
@@ -656,20 +555,10 @@ module plm_update_root
 
         S_FREE: begin
           if (!free_req_q) begin
-            if (want_free) begin
-              free_req_q   <= 1'b1;
-              free_ram_q   <= step_q == '0 ? RAM_QL1 : RAM_RESULT;
-              free_class_q <= step_q == '0 ? '0 : EMPTY_BUCKET_CLASS;
-              free_addr_q  <= step_q == '0 ? RES_PTR_W'(root_q.ql1_ptr) : node_q.result_ptr;
-            end else if (step_q == STEP_W'(1)) begin
-              state_q <= S_DONE;
-            end else begin
-              step_q <= step_q + STEP_W'(1);
-            end
+            free_req_q <= 1'b1;
           end else if (alloc.free_ack) begin
             free_req_q <= 1'b0;
-            if (step_q == STEP_W'(1)) state_q <= S_DONE;
-            else step_q <= step_q + STEP_W'(1);
+            state_q    <= S_DONE;
           end
         end
 

@@ -529,9 +529,7 @@ module plm_update_trie
 
         T_NODE_EVAL: begin
           entry_q <= long_q ? int_count_q + hash_rank_q : int_rank_q;
-          if (!target_present) old_entries_q <= '0;
-          else if (part2_q && target_q == '0) old_entries_q <= int_count_q + hash_count_q + ENTRY_W'(LINK_SLOTS);
-          else old_entries_q <= int_count_q + hash_count_q;
+          old_entries_q <= target_present ? int_count_q + hash_count_q : '0;
         end
 
         T_WORD_ADDR: word_addr_q <= target.result_ptr + RES_PTR_W'(ENTRY_WORD[entry_q]);

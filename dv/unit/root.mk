@@ -7,42 +7,41 @@ UNIT_ROOT_DIR ?= $(BUILD)/unit_root
 UNIT_ROOT_JOBS ?= 2
 UNIT_ROOT_RUNS ?= space_tight banks_tight links_full frozen real_churn real_links
 
-# Few QL1 nodes and fewer buckets, so both allocations fail
+# Few QL1 nodes, so creation runs out of space
 UNIT_ROOT_BUILD_space_tight := model
 UNIT_ROOT_SEED_space_tight := 1
-UNIT_ROOT_ARGS_space_tight := +ops=4000 +ql1_nodes=8 +pairs=3 +root_cap=10 +link_cap=10 \
-	+min_ok=800 +min_exists=100 +min_not_found=100 +min_no_space=50 +min_pair_fail=20 \
-	+min_released=100
+UNIT_ROOT_ARGS_space_tight := +ops=4000 +ql1_nodes=4 +root_cap=10 +link_cap=10 \
+	+min_ok=800 +min_exists=100 +min_not_found=100 +min_no_space=50 +min_released=100
 
 # Small root and link banks, so both places answer full
 UNIT_ROOT_BUILD_banks_tight := model
 UNIT_ROOT_SEED_banks_tight := 2
-UNIT_ROOT_ARGS_banks_tight := +ops=6000 +ql1_nodes=16 +pairs=16 +root_cap=6 +link_cap=2 \
+UNIT_ROOT_ARGS_banks_tight := +ops=6000 +ql1_nodes=16 +root_cap=6 +link_cap=2 \
 	+insert_pct=45 +min_ok=800 +min_exists=50 +min_not_found=100 +min_bank_full=100 \
 	+min_root_full=50 +min_create_release=50 +min_released=50
 
 # Three /32s that collect many lengths, so link slots run out
 UNIT_ROOT_BUILD_links_full := model
 UNIT_ROOT_SEED_links_full := 4
-UNIT_ROOT_ARGS_links_full := +ops=3000 +roots=3 +ql1_nodes=16 +pairs=16 +root_cap=16 \
+UNIT_ROOT_ARGS_links_full := +ops=3000 +roots=3 +ql1_nodes=16 +root_cap=16 \
 	+link_cap=40 +insert_pct=50 +min_ok=600 +min_link_full=50
 
 # Mostly frozen pipeline
 UNIT_ROOT_BUILD_frozen := model
 UNIT_ROOT_SEED_frozen := 3
-UNIT_ROOT_ARGS_frozen := +ops=1500 +advance_pct=25 +ql1_nodes=8 +pairs=7 +root_cap=6 \
+UNIT_ROOT_ARGS_frozen := +ops=1500 +advance_pct=25 +ql1_nodes=7 +root_cap=6 \
 	+link_cap=6 +min_ok=300 +min_released=10
 
 # Real banks, churn of root entries
 UNIT_ROOT_BUILD_real_churn := banks
 UNIT_ROOT_SEED_real_churn := 5
-UNIT_ROOT_ARGS_real_churn := +ops=3000 +ql1_nodes=8 +pairs=4 +root_cap=100 +link_cap=100 \
+UNIT_ROOT_ARGS_real_churn := +ops=3000 +ql1_nodes=4 +root_cap=100 +link_cap=100 \
 	+min_ok=600 +min_no_space=20 +min_released=50
 
 # Real banks, link slots run out
 UNIT_ROOT_BUILD_real_links := banks
 UNIT_ROOT_SEED_real_links := 6
-UNIT_ROOT_ARGS_real_links := +ops=3000 +roots=3 +ql1_nodes=16 +pairs=16 +root_cap=100 \
+UNIT_ROOT_ARGS_real_links := +ops=3000 +roots=3 +ql1_nodes=16 +root_cap=100 \
 	+link_cap=100 +insert_pct=50 +min_ok=600 +min_link_full=50
 
 UNIT_ROOT_SRC := \
@@ -58,6 +57,7 @@ UNIT_ROOT_SRC := \
 	rtl/plm_update_root.sv \
 	rtl/check/plm_update_bank_check.sv \
 	rtl/check/plm_update_root_check.sv \
+	dv/model/plm_ref_pkg.sv \
 	dv/unit/tb_root.sv
 
 UNIT_ROOT_DEFINES_model :=

@@ -3,12 +3,9 @@ module tb_root;
   import plm_pkg::*;
 
   localparam int unsigned QL1_DEPTH = 64;
-  localparam int unsigned RESULT_DEPTH = 1024;
   localparam int unsigned QL1_ADDR_W = $clog2(QL1_DEPTH);
-  localparam int unsigned RESULT_ADDR_W = $clog2(RESULT_DEPTH);
-  localparam int unsigned PAIR_LIMIT = 32;
-  localparam int unsigned BIG_BASE = 2 * PAIR_LIMIT;
-  localparam int unsigned BIG_WORDS = 32;
+  localparam int unsigned LINK_BUCKETS = 8;
+  localparam int unsigned COUNT_W = $clog2(2 * BUCKET_WAYS * LINK_BUCKETS + STASH_DEPTH + 1);
   localparam int unsigned ROOT_POOL = 16;
   localparam int unsigned SUFFIX_POOL = 4;
   localparam int unsigned LENGTHS = 8;
@@ -24,15 +21,12 @@ module tb_root;
 
   typedef logic [LINK_KEY_W-1:0] link_key_t;
   typedef logic [LINK_KEY_W+1:0] link_slot_key_t;
-  typedef logic [BUCKET_ENTRIES-1:0][NH_W-1:0] bucket_t;
 
-  // Root entry as the model keeps it, with the QL1 node and its bucket
+  // Root entry as the model keeps it, with its QL1 node
   typedef struct {
     logic [CHILD_PTR_W-1:0]           ptr;
     logic [LINK_SLOTS-1:0][LEN_W-1:0] link_len;
     node_t                            node;
-    bit                               big;
-    bucket_t                          entries;
   } root_t;
 
   typedef struct {
@@ -42,7 +36,7 @@ module tb_root;
 
   // Visible writes, in the order the unit makes them
   typedef enum int {
-    W_RESULT,
+    W_COUNT,
     W_QL1,
     W_ROOT_PLACE,
     W_ROOT_MODIFY,
@@ -63,7 +57,6 @@ module tb_root;
   int ops_target = 4000;
   int advance_pct = 70;
   int ql1_nodes = 6;
-  int pairs = 5;
   int root_cap = 8;
   int link_cap = 10;
   int insert_pct = 35;
@@ -91,10 +84,6 @@ module tb_root;
       .ADDR_W(QL1_ADDR_W),
       .DATA_W(NODE_W)
   ) ql1_port ();
-  plm_mem_if #(
-      .ADDR_W(RESULT_ADDR_W),
-      .DATA_W(RESULT_W)
-  ) result_port ();
   plm_alloc_if alloc ();
 
   logic fence_reached;
@@ -102,7 +91,7 @@ module tb_root;
 
   plm_update_root #(
       .QL1_DEPTH   (QL1_DEPTH),
-      .RESULT_DEPTH(RESULT_DEPTH)
+      .LINK_BUCKETS(LINK_BUCKETS)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -112,7 +101,6 @@ module tb_root;
       .root_bank_op (root_bank_op),
       .link_bank_op (link_bank_op),
       .ql1_port     (ql1_port),
-      .result_port  (result_port),
       .alloc        (alloc)
   );
 
@@ -131,24 +119,18 @@ module tb_root;
     end
   end
 
-  // Slot RAMs. Lookup reads fill the other advancing cycles, so read data is
+  // QL1 RAM. Lookup reads fill the other advancing cycles, so read data is
   // only good in the advance after the slot.
   logic                     ql1_noise;
   logic [   QL1_ADDR_W-1:0] ql1_noise_addr;
   logic                     ql1_pending;
-  logic                     result_noise;
-  logic [RESULT_ADDR_W-1:0] result_noise_addr;
-  logic                     result_pending;
 
   always_ff @(posedge clk) begin
-    ql1_noise         <= 1'($urandom_range(1));
-    ql1_noise_addr    <= QL1_ADDR_W'($urandom);
-    result_noise      <= 1'($urandom_range(1));
-    result_noise_addr <= RESULT_ADDR_W'($urandom);
+    ql1_noise      <= 1'($urandom_range(1));
+    ql1_noise_addr <= QL1_ADDR_W'($urandom);
   end
 
   assign ql1_port.slot = pipe.advance && pipe.phase == 2'd1;
-  assign result_port.slot = pipe.advance && pipe.phase == 2'd3;
 
   plm_ram #(
       .DEPTH(QL1_DEPTH),
@@ -162,41 +144,24 @@ module tb_root;
       .rdata(ql1_port.rdata)
   );
 
-  plm_ram #(
-      .DEPTH(RESULT_DEPTH),
-      .WIDTH(RESULT_W)
-  ) u_result_ram (
-      .clk  (clk),
-      .en   (result_port.slot ? result_port.req : pipe.advance && result_noise),
-      .write(result_port.slot && result_port.write),
-      .addr (result_port.slot ? result_port.addr : result_noise_addr),
-      .wdata(result_port.wdata),
-      .rdata(result_port.rdata)
-  );
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ql1_pending    <= 1'b0;
-      result_pending <= 1'b0;
-    end else if (pipe.advance) begin
-      ql1_pending    <= ql1_port.slot && ql1_port.req && !ql1_port.write;
-      result_pending <= result_port.slot && result_port.req && !result_port.write;
-    end
+    if (!rst_n) ql1_pending <= 1'b0;
+    else if (pipe.advance) ql1_pending <= ql1_port.slot && ql1_port.req && !ql1_port.write;
   end
 
   assign ql1_port.rvalid = ql1_pending && pipe.advance;
-  assign result_port.rvalid = result_pending && pipe.advance;
 
   function automatic node_t ql1_word(int addr);
     return node_t'(u_ql1_ram.g_flops.mem[addr]);
   endfunction
 
-  function automatic logic [NH_W-1:0] bucket_entry(int base, int entry);
-    return result_lane(u_result_ram.g_flops.mem[base+ENTRY_WORD[entry]], ENTRY_LANE[entry]);
+  // Link counts, read straight from the private RAM of the unit
+  function automatic int link_count(int addr, int slot);
+    return int'(u_dut.u_count_ram.g_flops.mem[addr][slot*COUNT_W+:COUNT_W]);
   endfunction
 
-  function automatic int entry_count(node_t node);
-    return $countones(node.int_bm) + $countones(node.hash_bm);
+  function automatic bit node_has_bits(node_t node);
+    return node.int_bm != '0 || node.hash_bm != '0 || node.ext_bm != '0;
   endfunction
 
   // Bench state
@@ -206,10 +171,8 @@ module tb_root;
   int created_seen = 0;
   int released_seen = 0;
   int last_links_seen = 0;
-  int pair_fail_seen = 0;
   int root_full_seen = 0;
   int create_release_seen = 0;
-  int min_pair_fail = 0;
   int min_root_full = 0;
   int min_create_release = 0;
   int min_released = 0;
@@ -220,12 +183,9 @@ module tb_root;
   logic [NH_W-1:0] link_store[link_slot_key_t];
   block_t blocks[int];
   int ql1_free[$];
-  int pair_free[$];
-  int big_free[$];
   held_t held[$];
   int settle;
   int last_ql1_alloc;
-  int last_pair_alloc;
 
   root_t m_root[logic [ROOT_KEY_W-1:0]];
   logic [NH_W-1:0] m_link[link_key_t];
@@ -237,10 +197,7 @@ module tb_root;
       if (!fence_reached) fail("QL1 write before the fence");
       writes.push_back(W_QL1);
     end
-    if (rst_n && result_port.slot && result_port.req && result_port.write) begin
-      if (!fence_reached) fail("result write before the fence");
-      writes.push_back(W_RESULT);
-    end
+    if (rst_n && u_dut.u_count_ram.en && u_dut.u_count_ram.write) writes.push_back(W_COUNT);
   end
 
   // Command in flight, for the visibility check
@@ -257,13 +214,6 @@ module tb_root;
 
   function automatic logic [ROOT_KEY_W-1:0] root_of(link_key_t key);
     return key[LINK_KEY_W-1-:ROOT_KEY_W];
-  endfunction
-
-  // XOR of the 2-bit fields of the /32
-  function automatic int slot_start_of(logic [ROOT_KEY_W-1:0] root);
-    int start = 0;
-    for (int i = 0; i < ROOT_KEY_W; i += 2) start ^= int'(root[i+:2]);
-    return start;
   endfunction
 
   function automatic int slot_of(root_t root, logic [LEN_W-1:0] len);
@@ -285,15 +235,8 @@ module tb_root;
     return count;
   endfunction
 
-  function automatic int model_pairs_used();
-    int count = 0;
-    foreach (m_root[root]) if (!m_root[root].big) count++;
-    return count;
-  endfunction
-
   function automatic bit model_node_empty(root_t root);
-    return root.node.int_bm == '0 && root.node.hash_bm == '0 && root.node.ext_bm == '0
-        && root.link_len == '0;
+    return !node_has_bits(root.node) && root.link_len == '0;
   endfunction
 
   task automatic fail(string message);
@@ -302,7 +245,7 @@ module tb_root;
   endtask
 
   // Bank requests as they are made: fence, write order, and a new root
-  // entry only after its QL1 node and bucket
+  // entry only after its QL1 node and link counts
   logic root_req_past;
   logic link_req_past;
 
@@ -317,21 +260,15 @@ module tb_root;
     if (root_bank_op.op == BANK_PLACE) begin
       if (root_store.exists(root_bank_op.key)) fail("root place of a present key");
       node = ql1_word(int'(data.ql1_ptr));
-      if (node.int_bm != '0 || node.hash_bm != '0 || node.ext_bm != '0) begin
-        fail("root entry placed before its empty QL1 node was written");
-      end
-      for (int word = 0; word < 2; word++) begin
-        if (u_result_ram.g_flops.mem[int'(node.result_ptr)+word] != '0) begin
-          fail("root entry placed before its bucket was cleared");
+      if (node != '0) fail("root entry placed before its empty QL1 node was written");
+      for (int slot = 0; slot < LINK_SLOTS; slot++) begin
+        if (link_count(int'(data.ql1_ptr), slot) != 0) begin
+          fail("root entry placed before its link counts were cleared");
         end
       end
       if (!blocks.exists(block_key(RAM_QL1, int'(data.ql1_ptr)))
           || !blocks[block_key(RAM_QL1, int'(data.ql1_ptr))].live) begin
         fail("root entry points to a QL1 node that is not allocated");
-      end
-      if (!blocks.exists(block_key(RAM_RESULT, int'(node.result_ptr)))
-          || !blocks[block_key(RAM_RESULT, int'(node.result_ptr))].live) begin
-        fail("QL1 node of a new root entry points to a bucket that is not allocated");
       end
     end
   endtask
@@ -352,18 +289,13 @@ module tb_root;
     if (rst_n && link_bank_op.req && !link_req_past) link_request();
   end
 
-  // Blocks that a root entry has made reachable
+  // Nodes that a root entry has made reachable
   task automatic mark_published();
     foreach (root_store[root]) begin
       root_data_t data;
-      int         bucket;
       data = root_data_t'(root_store[root]);
-      bucket = int'(ql1_word(int'(data.ql1_ptr)).result_ptr);
       if (blocks.exists(block_key(RAM_QL1, int'(data.ql1_ptr)))) begin
         blocks[block_key(RAM_QL1, int'(data.ql1_ptr))].published = 1'b1;
-      end
-      if (blocks.exists(block_key(RAM_RESULT, bucket))) begin
-        blocks[block_key(RAM_RESULT, bucket)].published = 1'b1;
       end
     end
   endtask
@@ -735,14 +667,10 @@ module tb_root;
         alloc.alloc_addr <= RES_PTR_W'(addr);
         blocks[block_key(RAM_QL1, addr)] = '{live: 1'b1, published: 1'b0};
         last_ql1_alloc = addr;
-      end
-    end else if (alloc.alloc_ram == RAM_RESULT && alloc.alloc_class == CLASS_W'(1)) begin
-      if (pair_free.size() != 0) begin
-        addr = pair_free.pop_front();
-        alloc.alloc_ok <= 1'b1;
-        alloc.alloc_addr <= RES_PTR_W'(addr);
-        blocks[block_key(RAM_RESULT, addr)] = '{live: 1'b1, published: 1'b0};
-        last_pair_alloc = addr;
+
+        // Stale node and counts, which creation must overwrite
+        u_ql1_ram.g_flops.mem[addr] = {$urandom, $urandom, $urandom, $urandom};
+        u_dut.u_count_ram.g_flops.mem[addr] = {$urandom, $urandom};
       end
     end else begin
       fail($sformatf("allocation in RAM %0d class %0d", alloc.alloc_ram, alloc.alloc_class));
@@ -761,12 +689,8 @@ module tb_root;
       root_data_t data;
       data = root_data_t'(root_store[root]);
       if (ram == RAM_QL1 && int'(data.ql1_ptr) == addr) reachable = 1'b1;
-      if (ram == RAM_RESULT && int'(ql1_word(int'(data.ql1_ptr)).result_ptr) == addr) begin
-        reachable = 1'b1;
-      end
     end
-    if (!((ram == RAM_QL1 && alloc.free_class == '0)
-        || (ram == RAM_RESULT && alloc.free_class == CLASS_W'(1) && addr < BIG_BASE))) begin
+    if (!(ram == RAM_QL1 && alloc.free_class == '0)) begin
       fail($sformatf("free in RAM %0d class %0d at %0d", ram, alloc.free_class, addr));
     end else if (!blocks.exists(block_key(ram, addr)) || !blocks[block_key(ram, addr)].live) begin
       fail($sformatf("free of RAM %0d block %0d that is not allocated", ram, addr));
@@ -778,8 +702,7 @@ module tb_root;
       end
       blocks[block_key(ram, addr)].live = 1'b0;
       if (alloc.free_immediate) begin
-        if (ram == RAM_QL1) ql1_free.push_back(addr);
-        else pair_free.push_back(addr);
+        ql1_free.push_back(addr);
       end else begin
         held.push_back('{ram: ram, addr: addr, wait_advances: $urandom_range(30)});
       end
@@ -829,8 +752,7 @@ module tb_root;
       if (settle != 0) settle--;
       if (held.size() != 0) begin
         if (held[0].wait_advances == 0) begin
-          if (held[0].ram == RAM_QL1) ql1_free.push_back(held[0].addr);
-          else pair_free.push_back(held[0].addr);
+          ql1_free.push_back(held[0].addr);
           void'(held.pop_front());
           settle = $urandom_range(4);
         end else begin
@@ -879,12 +801,10 @@ module tb_root;
     // A listed length always has a count of at least one
     foreach (root_store[root]) begin
       root_data_t data;
-      node_t      node;
       data = root_data_t'(root_store[root]);
-      node = ql1_word(int'(data.ql1_ptr));
       for (int slot = 0; slot < LINK_SLOTS; slot++) begin
         if (data.link_len[slot] != '0) begin
-          if (bucket_entry(int'(node.result_ptr), entry_count(node) + slot) == '0) begin
+          if (link_count(int'(data.ql1_ptr), slot) == 0) begin
             fail($sformatf("root %08h lists /%0d in slot %0d with a zero count", root,
                            data.link_len[slot], slot));
           end
@@ -924,19 +844,13 @@ module tb_root;
       end
       node = ql1_word(int'(m_root[root].ptr));
       if (node != m_root[root].node) fail($sformatf("QL1 node of root %08h differs", root));
-      for (int entry = 0; entry < entry_count(node) + LINK_SLOTS; entry++) begin
-        logic [NH_W-1:0] expected;
-        if (entry < entry_count(node)) begin
-          expected = m_root[root].entries[entry];
-        end else begin
-          int slot;
-          slot = entry - entry_count(node);
-          expected = m_root[root].link_len[slot] == '0 ? '0 :
-              NH_W'(model_count(root, m_root[root].link_len[slot]));
-        end
-        if (bucket_entry(int'(node.result_ptr), entry) != expected) begin
-          fail($sformatf("root %08h bucket entry %0d is %0d, model %0d", root, entry,
-                         bucket_entry(int'(node.result_ptr), entry), expected));
+      for (int slot = 0; slot < LINK_SLOTS; slot++) begin
+        int expected;
+        expected = m_root[root].link_len[slot] == '0 ? 0 :
+            model_count(root, m_root[root].link_len[slot]);
+        if (link_count(int'(m_root[root].ptr), slot) != expected) begin
+          fail($sformatf("root %08h link count %0d is %0d, model %0d", root, slot,
+                         link_count(int'(m_root[root].ptr), slot), expected));
         end
       end
       for (int slot = 0; slot < LINK_SLOTS; slot++) begin
@@ -965,8 +879,6 @@ module tb_root;
         owned = 1'b0;
         foreach (m_root[root]) begin
           if (block == block_key(RAM_QL1, int'(m_root[root].ptr))) owned = 1'b1;
-          if (!m_root[root].big && block == block_key(RAM_RESULT, int'(m_root[root].node.result_ptr)))
-            owned = 1'b1;
         end
         if (!owned) fail($sformatf("block %0d leaked", block));
       end
@@ -1009,21 +921,17 @@ module tb_root;
     if (expected == ST_OK && !root_exists
         && (op == ROOT_ENSURE || (op == ROOT_LINK && opcode == OP_INSERT))) begin
       if (m_root.size() >= ql1_nodes) expected = ST_NO_SPACE;
-      else if (model_pairs_used() >= pairs) expected = ST_NO_SPACE;
       else if (m_root.size() >= root_cap) expected = ST_BANK_FULL;
       else create = 1'b1;
-      if (expected == ST_NO_SPACE && m_root.size() < ql1_nodes) pair_fail_seen++;
       if (expected == ST_BANK_FULL) root_full_seen++;
-      if (expected == ST_OK || expected == ST_BANK_FULL) begin
-        want = '{W_RESULT, W_RESULT, W_QL1, W_ROOT_PLACE};
-      end
+      if (expected == ST_OK || expected == ST_BANK_FULL) want = '{W_QL1, W_COUNT, W_ROOT_PLACE};
     end
 
     cur_active = 1'b0;
     if (op == ROOT_LINK) begin
       if (expected == ST_OK) begin
         if (root_exists) entry = m_root[root];
-        else entry = '{ptr: '0, link_len: '0, node: '0, big: 1'b0, entries: '0};
+        else entry = '{ptr: '0, link_len: '0, node: '0};
         slot = slot_of(entry, len);
         cur_key = link_key;
         cur_before_present = m_link.exists(link_key);
@@ -1038,7 +946,7 @@ module tb_root;
               // First free slot from the start the /32 picks
               for (int offset = LINK_SLOTS - 1; offset >= 0; offset--) begin
                 int free;
-                free = (slot_start_of(root) + offset) % LINK_SLOTS;
+                free = (plm_ref_pkg::link_slot_start(root) + offset) % LINK_SLOTS;
                 if (entry.link_len[free] == '0) slot = free;
               end
             end
@@ -1050,7 +958,7 @@ module tb_root;
               cur_after_nh = nh;
             end
             if (slot >= 0 && !cur_before_present) want.push_back(W_LINK_PLACE);
-            if (expected == ST_OK) want.push_back(W_RESULT);
+            if (expected == ST_OK) want.push_back(W_COUNT);
             if (expected == ST_OK && new_slot) want.push_back(W_ROOT_MODIFY);
             release_root = create && expected != ST_OK;
             if (release_root) want.push_back(W_ROOT_REMOVE);
@@ -1063,7 +971,7 @@ module tb_root;
               last_of_length = model_count(root, len) == 1;
               if (last_of_length) want.push_back(W_ROOT_MODIFY);
               want.push_back(W_LINK_REMOVE);
-              want.push_back(W_RESULT);
+              want.push_back(W_COUNT);
               entry.link_len[slot] = last_of_length ? '0 : entry.link_len[slot];
               if (last_of_length && model_node_empty(entry)) want.push_back(W_ROOT_REMOVE);
             end
@@ -1140,13 +1048,7 @@ module tb_root;
     // Model update
     if (create && !release_root) begin
       created_seen++;
-      m_root[root] = '{
-          ptr: CHILD_PTR_W'(last_ql1_alloc),
-          link_len: '0,
-          node: '{result_ptr: RES_PTR_W'(last_pair_alloc), default: '0},
-          big: 1'b0,
-          entries: '0
-      };
+      m_root[root] = '{ptr: CHILD_PTR_W'(last_ql1_alloc), link_len: '0, node: '0};
     end
     if (release_root) create_release_seen++;
     if (op == ROOT_RELEASE && root_exists && model_node_empty(m_root[root])) begin
@@ -1177,18 +1079,12 @@ module tb_root;
     check_state();
   endtask
 
-  // Trie changes of the update engine, done here directly in the RAMs: the
-  // QL1 node gains or loses bits and its bucket moves, keeping the link counts.
+  // Trie changes of the update engine, done here directly in the QL1 RAM: the
+  // node gains bits and a bucket, or loses every bit and its bucket.
   task automatic trie_change(logic [ROOT_KEY_W-1:0] root, bit grow);
-    root_t old_entry;
     root_t new_entry;
-    int    base;
-    int    count;
-    old_entry = m_root[root];
-    new_entry = old_entry;
+    new_entry = m_root[root];
     if (grow) begin
-      if (big_free.size() == 0) return;
-      base = big_free.pop_front();
       new_entry.node.int_bm = INT_BM_W'({$urandom, $urandom}) & INT_BM_W'({$urandom, $urandom});
       new_entry.node.hash_bm = HASH_BM_W'({$urandom, $urandom}) & HASH_BM_W'({$urandom, $urandom});
       new_entry.node.ext_bm = EXT_BM_W'($urandom_range(3) == 0 ? $urandom : 0);
@@ -1200,50 +1096,13 @@ module tb_root;
         new_entry.node.ext_bm = EXT_BM_W'(1 << $urandom_range(EXT_BM_W - 1));
       end
       new_entry.node.child_ptr = CHILD_PTR_W'($urandom);
-      new_entry.big = 1'b1;
+      new_entry.node.result_ptr = RES_PTR_W'($urandom);
       grow_seen++;
     end else begin
-      if (pair_free.size() == 0 || model_pairs_used() >= pairs) return;
-      base = pair_free.pop_front();
-      blocks[block_key(RAM_RESULT, base)] = '{live: 1'b1, published: 1'b1};
-      new_entry.node.int_bm = '0;
-      new_entry.node.hash_bm = '0;
-      new_entry.node.ext_bm = '0;
-      new_entry.node.child_ptr = '0;
-      new_entry.big = 1'b0;
+      new_entry.node = '0;
       shrink_seen++;
     end
-    new_entry.node.result_ptr = RES_PTR_W'(base);
-    count = entry_count(new_entry.node);
-    new_entry.entries = '0;
-    for (int entry = 0; entry < count; entry++) new_entry.entries[entry] = NH_W'($urandom_range(200) + 1);
-
-    // New bucket, then the node that points to it
-    for (int word = 0; word < BIG_WORDS; word++) begin
-      if (grow || word < 2) u_result_ram.g_flops.mem[base+word] = '0;
-    end
-    for (int entry = 0; entry < count + LINK_SLOTS; entry++) begin
-      logic [NH_W-1:0] value;
-      logic [RESULT_W-1:0] word;
-      if (entry < count) begin
-        value = new_entry.entries[entry];
-      end else begin
-        value = bucket_entry(int'(old_entry.node.result_ptr),
-                             entry_count(old_entry.node) + entry - count);
-      end
-      word = u_result_ram.g_flops.mem[base+ENTRY_WORD[entry]];
-      word[ENTRY_LANE[entry]*NH_W+:NH_W] = value;
-      u_result_ram.g_flops.mem[base+ENTRY_WORD[entry]] = word;
-    end
-    u_ql1_ram.g_flops.mem[old_entry.ptr] = new_entry.node;
-
-    // Old bucket back to its pool
-    if (old_entry.big) begin
-      big_free.push_back(int'(old_entry.node.result_ptr));
-    end else begin
-      blocks[block_key(RAM_RESULT, int'(old_entry.node.result_ptr))].live = 1'b0;
-      pair_free.push_back(int'(old_entry.node.result_ptr));
-    end
+    u_ql1_ram.g_flops.mem[new_entry.ptr] = new_entry.node;
     m_root[root] = new_entry;
     check_state();
   endtask
@@ -1276,7 +1135,6 @@ module tb_root;
     void'($value$plusargs("ops=%d", ops_target));
     void'($value$plusargs("advance_pct=%d", advance_pct));
     void'($value$plusargs("ql1_nodes=%d", ql1_nodes));
-    void'($value$plusargs("pairs=%d", pairs));
     void'($value$plusargs("root_cap=%d", root_cap));
     void'($value$plusargs("link_cap=%d", link_cap));
     void'($value$plusargs("insert_pct=%d", insert_pct));
@@ -1288,7 +1146,6 @@ module tb_root;
     void'($value$plusargs("min_no_space=%d", min_status[ST_NO_SPACE]));
     void'($value$plusargs("min_bank_full=%d", min_status[ST_BANK_FULL]));
     void'($value$plusargs("min_link_full=%d", min_status[ST_LINK_FULL]));
-    void'($value$plusargs("min_pair_fail=%d", min_pair_fail));
     void'($value$plusargs("min_root_full=%d", min_root_full));
     void'($value$plusargs("min_create_release=%d", min_create_release));
     void'($value$plusargs("min_released=%d", min_released));
@@ -1296,19 +1153,12 @@ module tb_root;
     for (int i = 0; i < ROOT_POOL; i++) root_pool[i] = $urandom;
     for (int i = 0; i < SUFFIX_POOL; i++) suffix_pool[i] = {$urandom, $urandom, $urandom};
 
-    // Pools, QL1 nodes at scattered addresses
+    // QL1 nodes at scattered addresses
     begin
       int order[$];
       for (int addr = 0; addr < QL1_DEPTH; addr++) order.push_back(addr);
       order.shuffle();
       for (int i = 0; i < ql1_nodes; i++) ql1_free.push_back(order[i]);
-      order.delete();
-      for (int i = 0; i < PAIR_LIMIT; i++) order.push_back(2 * i);
-      order.shuffle();
-      for (int i = 0; i < pairs; i++) pair_free.push_back(order[i]);
-      for (int base = BIG_BASE; base + BIG_WORDS <= RESULT_DEPTH; base += BIG_WORDS) begin
-        big_free.push_back(base);
-      end
     end
 
     command.req = 1'b0;
@@ -1374,7 +1224,7 @@ module tb_root;
           index++;
         end
         @(negedge clk);
-        trie_change(chosen, !m_root[chosen].big || $urandom_range(2) == 0);
+        trie_change(chosen, !node_has_bits(m_root[chosen].node) || $urandom_range(2) == 0);
       end
 
       // The fence falls at a completion and rises while the next command runs
@@ -1396,9 +1246,8 @@ module tb_root;
              status_seen[ST_BAD_CMD]);
     $display("created %0d, released %0d, last of a length %0d, grown %0d, shrunk %0d",
              created_seen, released_seen, last_links_seen, grow_seen, shrink_seen);
-    $display("bucket allocation failed %0d, root bank full %0d, created then released %0d",
-             pair_fail_seen, root_full_seen, create_release_seen);
-    if (pair_fail_seen < min_pair_fail) fail("too few bucket allocation failures");
+    $display("root bank full %0d, created then released %0d", root_full_seen,
+             create_release_seen);
     if (root_full_seen < min_root_full) fail("too few full root banks");
     if (create_release_seen < min_create_release) fail("too few created root entries released");
     if (released_seen < min_released) fail("too few released root entries");
