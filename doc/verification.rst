@@ -739,8 +739,10 @@ and fixed seeds, run by ``make test``.
      - plm_update_root with behavioural banks, and with the real root and
        link groups of plm_update_bank
      - random root and link operations against a model: statuses, the order
-       of visible writes, the bank, RAM and allocator contents after every
-       operation, and in every cycle that each route is reachable
+       of visible writes and link count writes, the bank, QL1 node, link
+       count and allocator contents after every operation, and in every
+       cycle that each route is reachable. Every QL1 node is handed out with
+       stale node and count words, which creation must overwrite
 
 plm_v4 top-level tests
 ----------------------
@@ -1022,12 +1024,30 @@ Tests
        deleted
    * - ``v6_ql1_worst``
      - core
-     - a QL1 node with 30 next hops, 30 hash counts and 4 link counts (64
-       entries, 22 result words). The rows that take the bucket between 63
-       and 64 entries are measured alone and right after a delete that
-       frees a one-word result bucket at a fresh 32-word chunk, so the
-       freed block merges five times first. Every row must take at most 96
-       slots
+     - a QL1 node with 30 next hops and 30 hash counts (60 entries, 20
+       result words) and four link lengths under its /32, whose counts are
+       not in the bucket. The rows that take the bucket between 59 and 60
+       entries are measured alone and right after a delete that frees a
+       one-word result bucket at a fresh 32-word chunk, so the freed block
+       merges five times first, and so are a link delete and a link insert
+       beside the 60-entry bucket. Every row must take at most 96 slots
+   * - ``v6_merge_budget``
+     - core
+     - the worst IPv6 insert of the dual-stack review. A /32 gets a QL1
+       node with 30 next hops and 29 hash counts, with /36 position 14
+       left without a hash bit. More /61 routes below its other /36
+       positions fill 8 buckets in each sub-table of the /61 bank, picked
+       so that no other route can use them, until one of the 64 places is
+       left or a route goes to the stash. A /61 below position 14 with
+       both buckets in that set then brings the node to 60 entries. It is
+       measured alone and right after the delete of the only /49 of
+       another /32. That /49 is inserted when its QL4 bucket and its QL2,
+       QL3 and QL4 nodes each start a fresh chunk of their pool, which the
+       test reaches with filler routes and checks on the high-water
+       pointers, so every block the delete frees has free buddies up to
+       the largest class. In one row an /80 keeps the root entry of that
+       /32, and in the other the delete releases it with its QL1 node.
+       Every row must take at most 96 slots
    * - ``v6_mixed``
      - core
      - 800 IPv4 and 800 IPv6 routes, then 1,600 mixed commands with 5
@@ -1098,9 +1118,18 @@ Readings of the specification
   start slot the architecture gives, and frees it with its last route, so
   the link banks are checked one by one. The interface only fixes their
   sum, which is checked as well.
-- ``v6_ql1_worst`` counts slots as the plm_core slot tests do, from the
-  command's acceptance at the core, or the previous completion if later,
-  to its completion, in advancing cycles divided by four.
+- ``v6_ql1_worst`` and ``v6_merge_budget`` count slots as the plm_core
+  slot tests do, from the command's acceptance at the core, or the
+  previous completion if later, to its completion, in advancing cycles
+  divided by four.
+- The bucket of an IPv6 long route in sub-table s is the low 8 bits of
+  ``plm_pkg::bank_hash`` for the IPv6 group, taken over the first 64
+  address bits with the bits past the length cleared.
+  ``v6_merge_budget`` picks its /61 routes that way.
+- A pool takes fresh memory only when no free block of any size is left,
+  so right after its high-water pointer rises, the rest of that chunk is
+  all that is free. ``v6_merge_budget`` counts allocations from there to
+  place a block at the start of the next chunk.
 
 Measurements
 ~~~~~~~~~~~~
@@ -1129,10 +1158,18 @@ the tree, with the seeds of the make fragments.
        second at 425 MHz)
    * - QL1 bucket rows
      - ``v6_ql1_worst``
-     - alone: long insert to 64 entries 53.50 slots, trie delete and
-       insert 54.50, long delete 59.75. After a merging delete: 56.50,
-       56.50, 56.50 and 59.75, and the link delete and insert 16.75 and
-       16.00. All within 96
+     - alone: long insert to 60 entries 50.50 slots, trie delete and
+       insert 51.50, long delete 56.75. After a merging delete: 53.50,
+       53.50, 53.50 and 56.75, and the link delete and insert 14.00 and
+       12.00. All within 96
+   * - worst IPv6 insert of the review
+     - ``v6_merge_budget``
+     - the loaded /61 set took 63 routes, 62 in its 64 places and one in
+       the stash. The /61 that brings the QL1 node to 60 entries takes
+       50.50 slots alone, 51.25 after the /49 delete that keeps its root
+       entry and 51.50 after the one that releases it, all within 96. It
+       went to the stash in the first and third row and into a bucket in
+       the second. Both /49s took a fresh chunk in all four pools
    * - mixed traffic
      - ``v6_mixed``
      - 808 IPv4 and 799 IPv6 routes live at the end, 3,200 commands (10

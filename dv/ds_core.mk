@@ -1,11 +1,13 @@
 # Dual-stack core tests on the command stream, and the full-size load.
 # Included after dv/ds.mk, whose build settings and rules they share.
 
-DSC_TESTS := v6_same_path v6_link_keep v6_link_full v6_ql1_worst v6_mixed ds_latency ds_full_rate
+DSC_TESTS := v6_same_path v6_link_keep v6_link_full v6_ql1_worst v6_merge_budget v6_mixed \
+             ds_latency ds_full_rate
 DS_SEED_v6_same_path := 41
 DS_SEED_v6_link_keep := 42
 DS_SEED_v6_link_full := 43
 DS_SEED_v6_ql1_worst := 44
+DS_SEED_v6_merge_budget := 49
 DS_SEED_v6_mixed := 45
 DS_SEED_ds_latency := 46
 DS_SEED_ds_full_rate := 47

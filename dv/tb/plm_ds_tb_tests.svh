@@ -287,8 +287,10 @@ task automatic merge_row6(string row, cmd_t command, ref int unsigned next_regio
   measure_row(row, command);
 endtask
 
-// The QL1 bucket at its largest: 30 next hops, 30 hash counts and 4 link
-// counts, copied right after a delete whose freed blocks merge
+// The QL1 bucket at its largest: 30 next hops and 30 hash counts (60
+// entries in 20 words), copied alone and right after a delete whose freed
+// block merges. The link counts live outside the bucket, so the four link
+// lengths add no entries.
 task automatic test_v6_ql1_worst();
   bit [KEY_W-1:0] node;
   int unsigned next_region;
@@ -319,34 +321,293 @@ task automatic test_v6_ql1_worst();
   insert6(112, node | 128'h80, 112);
   insert6(128, node | 128'h80, 128);
   insert6(36, below_32(node, 4, 15), 79);
-  check_bank_counts("63-entry QL1 bucket");
+  check_bank_counts("59-entry QL1 bucket");
 
   // Alone first, then right after a merging delete
-  measure_row("long insert, hash bit clear, 64th entry of a QL1 node",
+  measure_row("long insert, hash bit clear, 60th entry of a QL1 node",
               make_cmd(OP_INSERT, 1, 61, hung_off_32(node, 4, 14), 61));
-  measure_row("trie delete, 64 to 63 entries", make_cmd(OP_DELETE, 1, 36, below_32(node, 4, 15),
-                                                        0));
-  measure_row("trie insert, 63 to 64 entries", make_cmd(OP_INSERT, 1, 36, below_32(node, 4, 15),
-                                                        36));
-  measure_row("long delete, last under its position, 64 entries", make_cmd(
+  measure_row("trie delete, QL1 node from 60 to 59 entries", make_cmd(
+              OP_DELETE, 1, 36, below_32(node, 4, 15), 0));
+  measure_row("trie insert, QL1 node from 59 to 60 entries", make_cmd(
+              OP_INSERT, 1, 36, below_32(node, 4, 15), 36));
+  measure_row("long delete, last under its position, QL1 node of 60 entries", make_cmd(
               OP_DELETE, 1, 61, hung_off_32(node, 4, 14), 0));
-  merge_row6("long insert, hash bit clear, 64th entry, after a merging delete", make_cmd(
+  merge_row6("long insert, hash bit clear, 60th entry, after a merging delete", make_cmd(
              OP_INSERT, 1, 61, hung_off_32(node, 4, 14), 61), next_region);
-  merge_row6("trie delete, 64 to 63 entries, after a merging delete", make_cmd(
+  merge_row6("trie delete, 60 to 59 entries, after a merging delete", make_cmd(
              OP_DELETE, 1, 36, below_32(node, 4, 15), 0), next_region);
-  merge_row6("trie insert, 63 to 64 entries, after a merging delete", make_cmd(
+  merge_row6("trie insert, 59 to 60 entries, after a merging delete", make_cmd(
              OP_INSERT, 1, 36, below_32(node, 4, 15), 36), next_region);
-  merge_row6("link delete, last of its length, 64 entries, after a merging delete", make_cmd(
-             OP_DELETE, 1, 112, node | 128'h80, 0), next_region);
-  merge_row6("link insert, new length, 64 entries, after a merging delete", make_cmd(
+  merge_row6("link delete, last of its length, QL1 node of 60 entries, after a merging delete",
+             make_cmd(OP_DELETE, 1, 112, node | 128'h80, 0), next_region);
+  merge_row6("link insert, new length, QL1 node of 60 entries, after a merging delete", make_cmd(
              OP_INSERT, 1, 120, node | 128'h80, 120), next_region);
-  merge_row6("long delete, last under its position, 64 entries, after a merging delete",
+  merge_row6("long delete, last under its position, 60 entries, after a merging delete",
              make_cmd(OP_DELETE, 1, 61, hung_off_32(node, 4, 14), 0), next_region);
   $display("MEASURE QL1 worst: %0d regions added to reach fresh result chunks", next_region);
 
   source = SOURCE_NONE;
   wait_lookups();
   check_bank_counts("QL1 worst");
+  check_model_routes();
+endtask
+
+// The worst IPv6 insert of the design review: a /61 whose hash bit is clear
+// under a QL1 node of 59 entries, into a loaded /61 bank, right after the
+// delete of the only /49 of another /32, whose blocks were taken from
+// fresh chunks of the result, QL2, QL3 and QL4 pools. The measured insert
+// waits for those blocks to pass hold-back and merge before it allocates.
+
+// IPv6 long banks have 256 buckets per sub-table (doc/interface.rst)
+localparam int unsigned V6_BUCKETS = 256;
+localparam int unsigned LOADED_BUCKETS = 8;
+localparam int unsigned LOADED_PLACES = 2 * LOADED_BUCKETS * BUCKET_WAYS;
+localparam int unsigned BANK_61 = DS_BANK_V6_BASE + 61 - V6_BANK_FIRST_LEN;
+
+localparam int unsigned CHUNK_POOLS = 4;
+localparam int unsigned CHUNK_POOL[CHUNK_POOLS] = '{RAM_RESULT, RAM_QL2, RAM_QL3, RAM_QL4};
+localparam int CHUNK_UNITS[CHUNK_POOLS] = '{32, 16, 16, 16};
+
+bit loaded_bucket[2][V6_BUCKETS];
+
+// Bucket of an IPv6 long prefix in sub-table sub, the low bits of its H3 hash
+function automatic int unsigned v6_bucket(bit [KEY_W-1:0] prefix, int unsigned len,
+                                          int unsigned sub);
+  bit [V6_BANK_KEY_W-1:0] key;
+  bit [BANK_IDX_MAX_W-1:0] hash;
+  key  = V6_BANK_KEY_W'(key_mask(prefix, len) >> (KEY_W - V6_BANK_KEY_W));
+  hash = bank_hash(GROUP_V6, len - V6_BANK_FIRST_LEN, sub, V6_BANK_KEY_W, LINK_KEY_W'(key));
+  return int'(hash) % V6_BUCKETS;
+endfunction
+
+// The /61 below /36 position v of the /32 of base, with the 25 bits past
+// the position given by tail
+function automatic bit [KEY_W-1:0] off_36(bit [KEY_W-1:0] base, int unsigned v, bit [24:0] tail);
+  return below_32(base, 4, v) | (KEY_W'(tail) << 67);
+endfunction
+
+// The loaded set: the first buckets of each sub-table that no /61 of the
+// node can use. Routes whose two buckets both lie in the set can only move
+// inside it, so the set fills without touching the node's own /61s.
+task automatic pick_loaded_buckets(bit [KEY_W-1:0] node);
+  bit taken[2][V6_BUCKETS];
+  for (int unsigned v = 0; v < 16; v++)
+    for (int unsigned sub = 0; sub < 2; sub++)
+      taken[sub][v6_bucket(hung_off_32(node, 4, v), 61, sub)] = 1;
+  for (int unsigned sub = 0; sub < 2; sub++) begin
+    int unsigned picked;
+    picked = 0;
+    for (int unsigned bucket = 0; bucket < V6_BUCKETS; bucket++) begin
+      loaded_bucket[sub][bucket] = !taken[sub][bucket] && picked < LOADED_BUCKETS;
+      if (loaded_bucket[sub][bucket]) picked++;
+    end
+  end
+endtask
+
+// A new /61 below position v whose two buckets lie in the loaded set and
+// differ from the buckets of avoid (none when avoid is zero)
+task automatic loaded_61(bit [KEY_W-1:0] node, int unsigned v, bit [KEY_W-1:0] avoid,
+                         output bit [KEY_W-1:0] prefix);
+  for (int unsigned tries = 0; tries < 10_000_000; tries++) begin
+    int unsigned bucket0;
+    int unsigned bucket1;
+    prefix  = off_36(node, v, 25'($urandom));
+    bucket0 = v6_bucket(prefix, 61, 0);
+    bucket1 = v6_bucket(prefix, 61, 1);
+    if (!loaded_bucket[0][bucket0] || !loaded_bucket[1][bucket1]) continue;
+    if (board.model.present6(61, prefix)) continue;
+    if (avoid != '0 && (bucket0 == v6_bucket(avoid, 61, 0) || bucket1 == v6_bucket(avoid, 61, 1)))
+      continue;
+    return;
+  end
+  fail_now("no /61 found for the loaded buckets");
+endtask
+
+// /61 routes on the loaded set below the node's positions with a hash bit,
+// until one place of the set is left or a route goes to the stash
+task automatic load_bank_61(bit [KEY_W-1:0] node);
+  int unsigned entries_before;
+  int unsigned stash_before;
+  int unsigned routes;
+  pick_loaded_buckets(node);
+  quiet_point();
+  entries_before = occ_entries[BANK_61];
+  stash_before = occ_stash[BANK_61];
+  routes = 0;
+  while (occ_entries[BANK_61] - entries_before < LOADED_PLACES - 1 &&
+         occ_stash[BANK_61] == stash_before) begin
+    int unsigned v;
+    bit [KEY_W-1:0] prefix;
+    v = routes % 15;
+    if (v >= 14) v++;
+    loaded_61(node, v, '0, prefix);
+    insert6(61, prefix, NH_W'(1000 + routes));
+    quiet_point();
+    routes++;
+    if (routes > 2 * LOADED_PLACES) fail_now("the loaded /61 buckets did not fill");
+  end
+  $display("MEASURE /61 bank loaded: %0d routes, %0d buckets, %0d of %0d places, %0d in the stash",
+           routes, 2 * LOADED_BUCKETS, occ_entries[BANK_61] - entries_before, LOADED_PLACES,
+           occ_stash[BANK_61] - stash_before);
+endtask
+
+// An insert that allocates one unit in each of the first pools of
+// CHUNK_POOL. left counts the allocations each pool can still serve from
+// its open chunk, or is -1 while unknown. A pool takes fresh memory only
+// when no free block of any size is left, so right after its high-water
+// pointer rises exactly the rest of that chunk is free.
+task automatic chunk_insert(cmd_t command, int unsigned pools, ref int left[CHUNK_POOLS],
+                            output bit rose[CHUNK_POOLS]);
+  int unsigned high_water[CHUNK_POOLS];
+  quiet_point();
+  for (int p = 0; p < CHUNK_POOLS; p++) high_water[p] = occ_high_water[CHUNK_POOL[p]];
+  run_expect(command, ST_OK, $sformatf("insert %s/%0d", key_string(command.prefix, command.family),
+                                       command.len));
+  quiet_point();
+  for (int p = 0; p < CHUNK_POOLS; p++) begin
+    rose[p] = occ_high_water[CHUNK_POOL[p]] != high_water[p];
+    if (p >= pools) begin
+      if (rose[p]) left[p] = -1;
+    end else if (rose[p]) begin
+      left[p] = CHUNK_UNITS[p] - 1;
+    end else if (left[p] > 0) begin
+      left[p]--;
+    end else begin
+      left[p] = -1;
+    end
+  end
+endtask
+
+// Inserts under new /32s and IPv4 regions until every pool has used up its
+// open chunk, so that its next allocation takes fresh memory. A /48 under a
+// new /32 takes one unit of each pool, a /44 and a /40 skip QL4 and QL3,
+// and an IPv4 /20 in a new region takes one result word.
+task automatic use_up_chunks(ref int left[CHUNK_POOLS], ref int unsigned next_32,
+                             ref int unsigned next_region, output int unsigned probes);
+  bit rose[CHUNK_POOLS];
+  probes = 0;
+  while (left[0] != 0 || left[1] != 0 || left[2] != 0 || left[3] != 0) begin
+    int unsigned pools;
+    if (left[3] != 0) pools = 4;
+    else if (left[2] != 0) pools = 3;
+    else if (left[1] != 0) pools = 2;
+    else pools = 1;
+    if (pools == 1) begin
+      chunk_insert(make_cmd(OP_INSERT, 0, 20, {ip(60 + next_region / 256, next_region % 256, 0, 0),
+                                               96'(0)}, NH_W'(next_region)), pools, left, rose);
+      next_region++;
+    end else begin
+      chunk_insert(make_cmd(OP_INSERT, 1, 32 + 4 * pools,
+                            {16'h2a00, 16'(next_32), 16'h1234, 80'(0)}, NH_W'(next_32)),
+                   pools, left, rose);
+      next_32++;
+    end
+    probes++;
+    if (probes > 4000) fail_now("the pools did not use up their chunks");
+  end
+endtask
+
+// A /32 whose only /49 takes fresh chunks, with an /80 beside it when the
+// root entry must stay. The /49 is deleted and the command follows at once.
+// Earlier rows freed blocks, so the open chunks are learnt again first.
+task automatic merge_row_root(string row, bit keep_root, cmd_t command,
+                              ref int unsigned next_32, ref int unsigned next_region);
+  bit [KEY_W-1:0] route49;
+  bit rose[CHUNK_POOLS];
+  int left[CHUNK_POOLS];
+  int unsigned probes;
+  int unsigned stash_before;
+  int unsigned entries_before;
+  rose = '{0, 0, 0, 0};
+  for (int unsigned tries = 0; tries < 4 && !(rose[0] && rose[1] && rose[2] && rose[3]); tries++)
+  begin
+    bit [KEY_W-1:0] base;
+    base = {16'h2b00, 16'(next_32), 96'(0)};
+    next_32++;
+    route49 = base | {32'h0, 16'h5678, 1'b1, 79'h0};
+    if (keep_root) insert6(80, base | {32'h0, 48'h1111_2222_3333, 48'h0}, 80);
+    left = '{-1, -1, -1, -1};
+    use_up_chunks(left, next_32, next_region, probes);
+    chunk_insert(make_cmd(OP_INSERT, 1, 49, route49, 49), CHUNK_POOLS, left, rose);
+    $display("MEASURE %s: /49 after %0d fill inserts, fresh chunks %b in result, QL2, QL3, QL4",
+             row, probes, {rose[0], rose[1], rose[2], rose[3]});
+  end
+  if (!rose[0]) fail_now($sformatf("%s: the /49 never took a fresh result chunk", row));
+
+  stream_keys.push_back('{key_inside(route49, 49), 1});
+  stream_keys.push_back('{key_inside(command.prefix, command.len), 1});
+  stash_before = occ_stash[BANK_61];
+  entries_before = occ_entries[BANK_61];
+  repeat (64) @(posedge clk);
+  send_command(make_cmd(OP_DELETE, 1, 49, route49, '0));
+  measure_row(row, command);
+  check_bank_counts(row);
+  report_place(row, entries_before, stash_before);
+endtask
+
+task automatic report_place(string row, int unsigned entries_before, int unsigned stash_before);
+  quiet_point();
+  $display("MEASURE %s: /61 bank %0d to %0d entries, stash %0d to %0d", row, entries_before,
+           occ_entries[BANK_61], stash_before, occ_stash[BANK_61]);
+endtask
+
+task automatic test_v6_merge_budget();
+  bit [KEY_W-1:0] node;
+  bit [KEY_W-1:0] measured[3];
+  int unsigned next_32;
+  int unsigned next_region;
+  int unsigned stash_before;
+  int unsigned entries_before;
+  string row;
+
+  start_ds();
+  u_lookups.ready_percent = 100;
+  node = 128'h2001_0db8_0000_0000_0000_0000_0000_0000;
+  next_32 = 0;
+  next_region = 0;
+  stream_keys = '{
+      '{below_32(node, 4, 15) | 128'h1, 1},
+      '{hung_off_32(node, 4, 13) | 128'h9, 1},
+      '{hung_off_32(node, 1, 0) | 128'h3, 1}
+  };
+  stream_next = 0;
+  source = SOURCE_LIST;
+
+  // 30 next hops and 29 hash counts, position 14 of /36 left clear
+  for (int unsigned k = 1; k <= 4; k++) begin
+    for (int unsigned v = 0; v < (1 << k); v++) begin
+      insert6(32 + k, below_32(node, k, v), NH_W'(k * 16 + v));
+      if (!(k == 4 && v == 14)) insert6(65 - k, hung_off_32(node, k, v), NH_W'(100 + k * 16 + v));
+    end
+  end
+  check_bank_counts("59-entry QL1 bucket");
+
+  load_bank_61(node);
+  check_bank_counts("loaded /61 bank");
+  loaded_61(node, 14, '0, measured[0]);
+  loaded_61(node, 14, measured[0], measured[1]);
+  loaded_61(node, 14, measured[1], measured[2]);
+  foreach (measured[i]) stream_keys.push_back('{key_inside(measured[i], 61), 1});
+
+  // Alone, then after a /49 delete that keeps and one that releases the
+  // root entry of its /32. Each /61 is deleted again before the next row,
+  // and the next one avoids the buckets it leaves free.
+  entries_before = occ_entries[BANK_61];
+  stash_before = occ_stash[BANK_61];
+  row = "long insert, hash bit clear, 60th entry of a QL1 node, loaded bank";
+  measure_row(row, make_cmd(OP_INSERT, 1, 61, measured[0], 61));
+  report_place(row, entries_before, stash_before);
+  delete6(61, measured[0]);
+  merge_row_root("long insert, 60th QL1 entry, loaded bank, after a /49 delete keeping its root",
+                 1, make_cmd(OP_INSERT, 1, 61, measured[1], 61), next_32, next_region);
+  delete6(61, measured[1]);
+  merge_row_root("long insert, 60th QL1 entry, loaded bank, after a /49 delete releasing its root",
+                 0, make_cmd(OP_INSERT, 1, 61, measured[2], 61), next_32, next_region);
+  $display("MEASURE merge budget: %0d /32s and %0d IPv4 regions added", next_32, next_region);
+
+  source = SOURCE_NONE;
+  wait_lookups();
+  check_bank_counts("IPv6 merge budget");
   check_model_routes();
 endtask
 
