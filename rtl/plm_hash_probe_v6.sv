@@ -135,13 +135,6 @@ module plm_hash_probe_v6
   localparam link_head_taps_t LINK_HEAD_TAPS = link_head_taps();
   localparam link_tail_taps_t LINK_TAIL_TAPS = link_tail_taps();
 
-  // First len bits of a 64-bit key
-  function automatic logic [V6_BANK_KEY_W-1:0] high_mask(int unsigned len);
-    logic [V6_BANK_KEY_W-1:0] mask;
-    for (int unsigned i = 0; i < V6_BANK_KEY_W; i++) mask[i] = i + len >= V6_BANK_KEY_W;
-    return mask;
-  endfunction
-
   // The longer of two candidates, the second when neither hits
   function automatic cand_t longer(cand_t first, cand_t second);
     return (first.hit && (!second.hit || first.len > second.len)) ? first : second;
@@ -360,6 +353,7 @@ module plm_hash_probe_v6
     localparam int unsigned ISSUE = ds_v6_bank_issue(b);
     localparam int unsigned INDEX_STAGES = ISSUE - FIRST_STAGE;
     localparam int unsigned LEN = V6_BANK_FIRST_LEN + b;
+    localparam logic [KEY_W-1:0] LEN_MASK = key_mask('1, LEN);
 
     // Bucket indices from stage 3 to the issue stage
     logic [INDEX_STAGES-1:0][1:0][V6_ADDR_W-1:0] index_q;
@@ -374,7 +368,7 @@ module plm_hash_probe_v6
       end
     end
 
-    assign compare_key = key_high_q[ISSUE+2] & high_mask(LEN);
+    assign compare_key = key_high_q[ISSUE+2] & LEN_MASK[KEY_W-1-:V6_BANK_KEY_W];
 
     plm_hash_bank #(
         .KEY_BITS   (V6_BANK_KEY_W),
