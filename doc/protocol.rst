@@ -1,16 +1,18 @@
 Protocol models
 ===============
 
-The update and lookup protocol of plm_v4 is checked with two Murphi models
-that run in rumur. The first model (model/plm_commands.m) works at the level
-of messages and events: commands, allocations, frees, completions, lookup
+The update and lookup protocol is checked with three Murphi models that run
+in rumur. The first model (model/plm_commands.m) works at the level of
+messages and events: commands, allocations, frees, completions, lookup
 accepts and retirements. The second model (model/plm_pipeline.m) steps the
-lookup pipeline cycle by cycle with the update slot, the freeze and the
-update engine's writes for each command kind. Both models are small enough to
-be checked exhaustively. They were written from the Lookup pipeline, Update
-path, Command fence, Allocator and Sequence numbers sections of the
-architecture document and the Lookups while a command runs section of the
-interface document.
+lookup pipeline of plm_v4 cycle by cycle with the update slot, the freeze and
+the update engine's writes for each command kind. These two were written
+from the Lookup pipeline, Update path, Command fence, Allocator and Sequence
+numbers sections of the architecture document and the Lookups while a
+command runs section of the interface document. The third model
+(model/plm_root.m) covers what plm_ds adds on top: the IPv6 root entries,
+the link slots and their counts, and the QL1 node that a root entry owns.
+All three are small enough to be checked exhaustively.
 
 The models are run from the repository root with ``make model``, which the
 top Makefile takes from model/model.mk (``make -f model/model.mk model`` works
@@ -18,7 +20,7 @@ alone too).
 
 The recipe generates the C verifiers in build/model, compiles them with
 ``gcc -O2 -mcx16`` and fails unless every run reports no error. It is not
-part of CI.
+part of CI, and rumur comes from the Debian package of the same name.
 
 Commands and retirement
 -----------------------
@@ -214,8 +216,8 @@ this loses no table behaviour and still puts freezes at every stage of the
 tracked lookup. Two constants switch the model to a completion, or a free
 request, made as soon as the last write is issued rather than after it lands.
 
-What the models leave out
-~~~~~~~~~~~~~~~~~~~~~~~~~
+What the first two models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Banks /25 to /28 (stage 10), which repeat the gating of the /29 bank one
   trie level lower.
@@ -229,12 +231,173 @@ What the models leave out
 - The engine's own reads through the slot ports. The engine plans from the
   RAM contents, after its previous write has landed.
 
+Root entries and link slots
+---------------------------
+
+plm_root.m was written from the IPv6 tables, IPv6 lookup and IPv6 updates
+sections of the architecture document and the Dual-stack core and Lookups
+while a command runs sections of the interface document. It models the
+design in which the link counts sit in a private RAM of plm_update_root and
+a QL1 node without bits has no bucket.
+
+The model holds one /32 with these structures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - In the model
+   * - root entry
+     - valid, QL1 block and four slots, each free or holding one of five
+       lengths above /64
+   * - QL1 node
+     - one bit per block standing for all its internal, hash and external
+       bits, set while a /48 lies below the /32
+   * - link banks
+     - an entry for each of two routes of every length, with the slot whose
+       bank holds it
+   * - link counts
+     - a word of four counts per QL1 block, used only by the engine
+   * - QL1 allocator
+     - one block that is free, allocated, live or held back, and for a held
+       block the lookups it waits for
+   * - lookups
+     - two in flight, each for an address under the /48 and under route 0
+       of every length
+
+Five lengths let the fifth one meet link full, and two routes give counts
+above one. Route 1 never matches a lookup, which loses nothing because the
+routes are interchangeable. Slots, blocks and lookups are scalarsets. The
+root hash and the link banks start empty as after the initialization sweep,
+while the QL1 RAM and the count RAM start with stale contents (every node
+with bits, every count 1), because the architecture document lists no
+sweep of either.
+
+The engine takes one command at a time and makes its writes in the order
+of the IPv6 updates section, one rule step per write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Writes in the model
+   * - root creation, before an insert under a /32 without a root entry
+     - allocation once the hold-back queue is empty, empty QL1 node (its
+       count word cleared), then root entry with four free slots
+   * - link insert, length already in a slot
+     - bank entry in that slot's bank, count + 1
+   * - link insert, new length
+     - bank entry in a free slot's bank, count + 1, then the length into
+       the slot
+   * - link insert, four other lengths in the slots
+     - none, link full
+   * - link delete, more routes of the length left
+     - bank entry removed, count - 1
+   * - link delete, last route of the length
+     - slot cleared, then bank entry removed, count - 1, then the release
+       check
+   * - trie insert
+     - QL1 node published with its bit
+   * - trie delete
+     - QL1 node published without its bit, then the release check
+   * - release, node without bits and every count zero
+     - root entry removed, then the QL1 node to hold-back, tagged with the
+       lookups in flight
+   * - insert refused by a full root hash
+     - none, the new node passes hold-back as already retired
+   * - insert refused after a creation (full link or IPv6 bank, or a trie
+       node that cannot be had)
+     - release as above
+   * - insert refused under an existing root entry
+     - none
+
+The outcome of an insert is chosen when the engine takes it, so the table
+after the command is known while it runs. Count updates, the release
+check, the free request and the completion are private to the engine and
+are folded into the write before them. The first write of a command waits
+for the command fence, which every completion records, refused commands
+included.
+
+A lookup takes three steps. It reads the root entry (stages 2 to 5, merged
+with the accept), reads the QL1 node (stage 6), and probes the link banks
+for the lengths it found in the root entry (stage 7), after which it has no
+read left and retires. Any number of command steps may fall between these
+steps, which is more than the slot schedule allows, so the model covers
+every placement of the update slots. The deeper QL levels, the IPv6 banks
+and the result read are folded into the QL1 read. Copy-on-write and
+hold-back protect them as they protect PL2 and the result RAM in the other
+two models.
+
+The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - answer
+     - after the probe, the answer equals the longest match of the
+       committed table at the accept or of the table after the command in
+       flight (the one running at the accept, or else the next one taken)
+   * - no read after free
+     - a QL1 read finds a live or held block, and never one that reached
+       its free list after the lookup read the root entry
+   * - counts
+     - between commands, the count of every slot equals the number of
+       entries in its bank, and a slot holds a length exactly when its
+       count is not zero
+   * - root entry
+     - between commands, a root entry has a bit or a non-zero count, the
+       RAMs hold the committed table, and the live QL1 blocks are exactly
+       those of the root entries
+   * - slots
+     - at every step no length is in two slots, no link entry outlives its
+       root entry and no more than four lengths have entries. Between
+       commands every entry sits in the bank of its length's slot
+   * - progress
+     - the engine returns to idle and the hold-back queue drains from every
+       state, also after lookups stop (rumur liveness)
+   * - reach
+     - cover properties that must all be hit, or the run fails: link full,
+       a delete that leaves its length in the slot, four lengths in use,
+       every route of a length in one slot, a full root hash, a release
+       after a link delete, after a trie delete and after a failed insert,
+       a QL1 read of a held block, an allocation with a lookup in flight
+       and one waiting for hold-back, a write waiting for the fence, and an
+       answer from the table after the command
+
+What the root model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The start slot from the XOR of the 2-bit fields of the /32. A new length
+  may take any free slot, which includes the one every start slot gives.
+- Cuckoo moves, stashes and bucket choice in the root hash and the link
+  banks. A bank entry is one write, and a full bank is an outcome chosen
+  when the command is taken.
+- Slot phases and the engine's port register. A write lands in the step
+  that issues it. The pipeline model shows for plm_v4 why the completion
+  and the free request must wait for the slot of the last write, and this
+  model takes the same rule for the root unit.
+- A second /32. Its root entry and QL1 node meet the first only in the
+  allocator, and one /32 that releases its node and creates it again
+  already reuses the block. A run with two /32s, two QL1 blocks and one
+  route per length (``NETS``, ``BLOCKS`` and ``ROUTES`` at the top of the
+  file) reached 8 million states in 25 minutes on the shared machine
+  without an error, but did not finish, so it is not part of the recipe.
+- Link modify and next hops, which are single writes with nothing to
+  order.
+- IPv4, part one of IPv6, and a QL1 allocation that finds no block.
+
 Results
 -------
 
-Both models were run with the make recipe on 8 threads and explored their
-whole state space without an error. The whole recipe takes about two minutes
-including the compiles.
+All three models were run with the make recipe and explored their whole
+state space without an error. The first two give the same state and rule
+counts as in their earlier run. The check times below are from a run on 3
+threads (``MODEL_THREADS=3``) on a machine shared with other jobs. The
+earlier run of the first two on 8 threads took 31 s and 58 s, and the whole
+recipe about two minutes. On the shared machine the recipe took 26 minutes,
+compiles included.
 
 .. list-table::
    :header-rows: 1
@@ -246,11 +409,15 @@ including the compiles.
    * - plm_commands
      - 1,768,216
      - 8,053,424
-     - 31 s
+     - 218 s
    * - plm_pipeline
      - 13,399,786
      - 34,015,724
-     - 58 s
+     - 862 s
+   * - plm_root
+     - 1,695,372
+     - 6,083,461
+     - 279 s
 
 To make sure the checks can fail, each model was also run with one rule
 broken. Every one of these runs stopped with the error shown.
@@ -288,6 +455,37 @@ broken. Every one of these runs stopped with the error shown.
    * - plm_pipeline
      - free request made when the unlinking write is issued
      - PL1 node read after its block was reused
+   * - plm_root
+     - fence not waited for
+     - answer matches neither table
+   * - plm_root
+     - released QL1 node freed at once instead of held back
+     - QL1 node read after its block was freed
+   * - plm_root
+     - root entry placed before the empty node is written
+     - answer matches neither table
+   * - plm_root
+     - count word not cleared at creation
+     - counts differ from the bank entries
+   * - plm_root
+     - release when the node has no bits, counts ignored (the rule the
+       design review replaced)
+     - link entry left without its root entry
+   * - plm_root
+     - new slot taken although a slot holds the length
+     - a length in two slots
+
+In plm_root.m every broken rule is a constant at the top of the file, and each
+of those runs stops within 20 steps. Without the fence, a /48 is inserted
+(creating the root entry) and a lookup reads the root entry. A refused insert
+completes, and the delete of the /48 then publishes the empty node without
+waiting for that lookup, which misses although the /48 is in both tables it
+may answer from. Without hold-back, an insert creates the root entry and then
+fails, and a lookup that read the new root entry reads the QL1 node after the
+release has freed it. Placing the root entry first lets a lookup read the
+stale bits of a node that was never written and hit a /48 that does not exist.
+With the old release rule, an /80 is inserted and a failing insert under the
+same /32 releases the root entry, leaving the /80 in its bank but unreachable.
 
 Decisions
 ---------
@@ -305,6 +503,17 @@ assume them:
   only after the write of the command before has landed.
 - A released or immediately freed block refills the delete reserve of its
   class before it goes to the free list.
+
+plm_root.m adds these:
+
+- The QL1 RAM and the link count RAM are not swept at reset, so a root
+  creation must write the empty node and clear the count word.
+- An insert under an existing root entry that is refused (link full, a full
+  bank, a trie node that cannot be had) writes nothing. A full root hash is
+  known after the QL1 allocation and before any write, and the unused node is
+  freed at once.
+- The release that undoes a failed creation runs inside the failing
+  command, before its completion.
 
 Findings
 --------
@@ -394,3 +603,23 @@ different statuses with and without lookup traffic, which the design review
 finding on full RAMs set out to rule out. The outcome is fixed if a
 command allocates only after its fence is reached and the released blocks of
 earlier commands have been merged.
+
+**Root entries and link slots.** plm_root.m found no violation of the
+orders in IPv6 updates. Each documented rule that it breaks in turn is
+needed (see the table under Results), with two exceptions. The model also
+passes with the length written into the root entry before the bank entry on
+an insert (1,866,412 states), and with the bank entry removed before the slot
+is cleared on the last delete of a length (1,511,892 states). A probe of a
+listed length that finds no entry answers from the table without that
+prefix, which is the table before the insert or after the delete, and the
+entries carry their length, so a stale entry never matches another length.
+As with the hash bit in plm_v4, the documented order is kept but is not
+needed for correctness. What must hold is the empty node written before
+the root entry, the released node passing through hold-back, the fence, and
+a release only when the node has no bit and every count is zero.
+
+A released QL1 node always has no bits and zero counts, because the release
+waits for both. So the empty node write and the count clear at creation
+matter only for the first use of a block after reset. Because neither RAM
+is swept (see Decisions), both writes are required, and the model fails at
+once without either of them.

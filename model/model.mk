@@ -2,7 +2,7 @@
 
 MODEL_BUILD ?= build/model
 MODEL_THREADS ?= $(shell nproc)
-MODEL_NAMES := plm_commands plm_pipeline
+MODEL_NAMES := plm_commands plm_pipeline plm_root
 
 RUMUR ?= rumur
 MODEL_CC ?= gcc
