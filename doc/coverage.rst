@@ -1,24 +1,47 @@
 Pollucite-LPM code coverage
 ===========================
 
-We measure how much of the RTL the top-level tests of plm_core reach. The
-testbench is built a second time with Verilator line coverage, every
-top-level test runs once on that build with its usual seed, and the data of
-all runs is merged. Only the RTL files (``rtl/*.sv``) are counted. The
-testbench, the checker modules in ``rtl/check`` and the RAM macro models are
-switched off in a Verilator configuration file, so their lines never enter
-the figures. The requirement is 90% of the RTL lines and 90% of the RTL
-branches, each taken after the exclusions below.
+We measure how much of the RTL the top-level tests of both variants reach.
+``make coverage`` builds four testbenches a second time with Verilator line
+coverage, runs every top-level test once on them with its usual seed and
+arguments, and merges the data of all runs. Only the RTL files
+(``rtl/*.sv``) are counted. The testbench, the checker modules in
+``rtl/check`` and the RAM macro models are switched off in a Verilator
+configuration file, so their lines never enter the figures. The requirement
+is 90% of the RTL lines and 90% of the RTL branches, each taken after the
+exclusions below.
 
 Running
 -------
 
-``make coverage`` builds the full and the small testbench with
-``--coverage-line``, runs the same tests as ``make test`` with the same seeds
-and arguments, merges the data with ``verilator_coverage`` and prints a table
-of lines and branches per file and in total. The recipe fails when either
-total is below the requirement, when a test fails, when a data file is
-missing or cannot be parsed, and when a waiver does not match exactly one
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Build
+     - Tests
+   * - plm_tb_top, full and small size
+     - the rules of ``dv/dv.mk``
+     - the 25 plm_core tests of ``make test`` (``DV_TESTS``)
+   * - plm_ds_tb_top with ``PLM_DS_CORE``, plm_core with ``DUAL_STACK`` set
+     - the rule of ``dv/ds_core.mk``
+     - the dual-stack core tests (``DSC_TESTS``), without the full-size
+       load
+   * - plm_ds_tb_top, the plm_ds top through AXI4-Lite
+     - the rule of ``dv/ds.mk``
+     - the three plm_ds top tests (``DS_TESTS``)
+
+The two dual-stack testbenches are built by the rules of ``dv/ds.mk`` and
+``dv/ds_core.mk`` themselves, called in a sub-make with ``DS_BUILD`` set to
+``COV_DIR/ds`` and ``--coverage-line`` added to ``DS_VFLAGS``, so a change to
+those builds reaches the coverage build without an edit here. Each
+dual-stack testbench took about 40 minutes to build on a busy machine, most
+of it in one C++ file, so a run from scratch takes well over an hour.
+
+``make coverage`` then merges the data with ``verilator_coverage`` and prints
+a table of lines and branches per file and in total. The recipe fails when
+either total is below the requirement, when a test fails, when a data file
+is missing or cannot be parsed, and when a waiver does not match exactly one
 source line.
 
 .. list-table::
@@ -28,7 +51,7 @@ source line.
      - Default
      - Use
    * - ``COV_DIR``
-     - ``build/coverage``
+     - ``$(BUILD)/coverage``
      - builds, data and report
    * - ``COV_MIN``
      - 90
@@ -41,6 +64,8 @@ Everything lands in ``COV_DIR``:
 
    * - Path
      - Contents
+   * - ``full/``, ``small/``, ``ds/core/``, ``ds/top/``
+     - the four coverage builds
    * - ``data/<test>.dat``, ``data/<test>.log``
      - coverage data and log of each test
    * - ``merged.dat``
@@ -57,15 +82,26 @@ What is counted
 Verilator places a point on every statement block and on every arm of an
 ``if``, ``case`` and ``?:``. Points on its ``v_line`` pages are counted as
 lines and points on its ``v_branch`` pages as branches. A point is covered
-when the sum of its hits over all instances and all tests is at least one, so
-a line inside a generate loop counts once and not once per bank.
+when the sum of its hits over all instances, all testbenches and all tests is
+at least one. A line inside a generate loop counts once and not once per
+bank, and a line of a shared unit counts once for both variants.
+
+Verilator 5.052 never increments the point of an ``if`` or ``case`` arm whose
+statement is a ``return``. A small module that calls such a function every
+cycle shows the function entered on every call and every arm at zero, while
+the same function written with an assignment and one ``return`` at the end
+counts every arm. These arms therefore count as missed even when they run
+(``level_ram`` in plm_update_trie, ``block_class`` in
+plm_update_trie_blocks, ``result_lane`` and ``h3_row`` in plm_pkg). They are
+not waived, because they are reachable code, and the figures below say how
+many there are.
+
+plm_v4.sv does not appear in the figures, because no plm_v4 top test runs
+on a coverage build, and plm_ds.sv holds no statement that Verilator counts.
+plm_csr.sv and plm_fifo.sv are counted through the plm_ds top tests only.
 
 The RTL has no ``cover property`` statements, so ``--coverage-user`` is not
 used. Toggle coverage is not measured.
-
-The top-level testbench instantiates plm_core, so ``plm_v4.sv``, ``plm_csr.sv``
-and ``plm_fifo.sv`` (which sits inside plm_csr) do not appear in the figures.
-They are exercised by the unit testbench of plm_csr instead.
 
 Exclusions
 ----------
@@ -73,13 +109,16 @@ Exclusions
 ``dv/coverage_waivers.txt`` lists code that the design can never reach. Each
 line gives the file, a piece of text found on exactly one of its lines, and
 the reason, separated by a bar with one space on each side. Every point on
-the matched line is excluded. The text is taken exactly, including any extra
-leading spaces, so a waiver can tell apart two lines that differ only in
-indentation.
-Matching on text rather than on line numbers
-means a waiver keeps its line when the file is edited above it, and a waiver
-whose text no longer matches fails the recipe instead of silently dropping.
-Code that is merely not tested is never waived.
+the matched line is excluded, including a reached arm that shares the line
+with an unreachable one. A piece of text that starts with a space is matched
+from the start of the line, so it must carry the whole indentation and can
+tell apart two lines that differ only in indentation. A waiver on the first
+line of a function covers the function up to its ``endfunction``, which is
+how the constant functions that only run at elaboration are excluded.
+Matching on text rather than on line numbers means a waiver keeps its line
+when the file is edited above it, and a waiver whose text no longer matches
+fails the recipe instead of silently dropping. Code that is merely not
+tested is never waived.
 
 .. list-table::
    :header-rows: 1
@@ -93,17 +132,42 @@ Code that is merely not tested is never waived.
      - The state register is reset to a named state and only ever assigned
        named enum values, so an unused encoding cannot be entered. The arm is
        kept to return such a state to idle.
-   * - plm_frontend.sv
-     - body of ``h3_taps``
-     - The function is only called to set the localparam ``H3_TAPS``, so it
-       runs at elaboration and never in simulation.
+   * - plm_frontend.sv, plm_hash_probe_v6.sv, plm_update_bank.sv,
+       plm_pkg.sv
+     - ``h3_taps``, ``v6_taps``, ``root_taps``, ``link_head_taps``,
+       ``link_tail_taps``, ``rows_build``, the table builders of plm_pkg,
+       ``bitmap_pos`` and the ``st_`` stage functions
+     - Each function is only called to set a localparam or a generate
+       condition, so it runs at elaboration and never in simulation.
+   * - plm_pkg.sv
+     - ``v4_hang_len``, ``v6_hang_len`` and ``ds_v6_bank_issue``
+     - Besides localparams, each is only called with constant arguments
+       (bank 0, or the index of a loop with constant bounds), so Verilator
+       evaluates every call when it compiles the design.
+   * - plm_update_access.sv
+     - ``if (taken)`` of the sweep
+     - While ``init_busy`` is set, plm_segment grants the root port a slot in
+       every advancing cycle, and the port is not shared, so a sweep write is
+       always taken.
+   * - plm_update_access.sv
+     - ``if (returned)`` of a read
+     - Every RAM port raises ``rvalid`` in the advancing cycle right after
+       the slot that took the read, and plm_mem_mux keeps the engine as the
+       read owner until the next read, so a read never waits a second cycle.
 
 Results
 -------
 
-Measured with ``make coverage`` after the dual-stack changes, on the tree that
-passed CI, with all 25 top-level tests of plm_core passing. The run took 487 s
-on 8 cores shared with a synthesis run.
+These figures were measured with ``make coverage`` on a snapshot of the
+working tree, taken while plm_update_root, plm_update_trie, plm_trie_walker
+and plm_trie_part2 were still being changed, so their line numbers and
+counts move with the next edit. Every test passed except
+``v6_merge_budget``, which fails with "unknown test" because its task exists
+but plm_ds_tb_top.sv does not dispatch it yet. The recipe therefore stopped
+at the report with missing data, and the table below is the same report run
+over the other 35 tests: the 25 plm_core tests, seven dual-stack core tests
+and the three plm_ds top tests. The whole run took 3,952 s on 8 cores shared
+with synthesis and other test runs.
 
 .. list-table::
    :header-rows: 1
@@ -111,89 +175,141 @@ on 8 cores shared with a synthesis run.
    * - File
      - Lines
      - Branches
-   * - plm_allocator.sv
-     - 17/17 (100%)
-     - 16/16 (100%)
    * - plm_allocator_pool.sv
      - 30/31 (96.8%)
-     - 86/86 (100%)
-   * - plm_frontend.sv, plm_hash_bank.sv, plm_hash_probe.sv, plm_mem_mux.sv,
-       plm_ram.sv, plm_segment.sv, plm_trie_level.sv, plm_trie_walker.sv,
-       plm_update_bucket.sv
-     - 100%
-     - 100%
+     - 86/86 (100.0%)
+   * - plm_csr.sv
+     - 48/50 (96.0%)
+     - 48/54 (88.9%)
    * - plm_pkg.sv
-     - 7/37 (18.9%)
-     - 2/8 (25.0%)
-   * - plm_resolver.sv
-     - 15/17 (88.2%)
-     - 21/24 (87.5%)
-   * - plm_update_access.sv
-     - 10/15 (66.7%)
-     - 16/22 (72.7%)
+     - 6/16 (37.5%)
+     - 2/4 (50.0%)
+   * - plm_trie_part2.sv
+     - 6/12 (50.0%)
+     - 4/4 (100.0%)
    * - plm_update_bank.sv
-     - 46/50 (92.0%)
-     - 47/50 (94.0%)
+     - 46/46 (100.0%)
+     - 48/50 (96.0%)
    * - plm_update_engine.sv
-     - 27/38 (71.1%)
-     - 47/58 (81.0%)
+     - 37/38 (97.4%)
+     - 58/58 (100.0%)
    * - plm_update_expand.sv
-     - 33/33 (100%)
+     - 33/33 (100.0%)
      - 41/42 (97.6%)
+   * - plm_update_root.sv
+     - 66/68 (97.1%)
+     - 88/100 (88.0%)
    * - plm_update_trie.sv
-     - 128/142 (90.1%)
-     - 124/128 (96.9%)
+     - 92/96 (95.8%)
+     - 101/102 (99.0%)
+   * - plm_update_trie_blocks.sv
+     - 26/34 (76.5%)
+     - 12/12 (100.0%)
+   * - plm_alloc_mux.sv, plm_allocator.sv, plm_fifo.sv, plm_frontend.sv,
+       plm_hash_bank.sv, plm_hash_probe.sv, plm_hash_probe_v6.sv,
+       plm_mem_mux.sv, plm_ram.sv, plm_resolver.sv, plm_segment.sv,
+       plm_trie_level.sv, plm_trie_level_ram.sv, plm_trie_walker.sv,
+       plm_update_access.sv, plm_update_bucket.sv, plm_update_trie_plan.sv
+     - 100%
+     - 100%
    * - total
-     - 408/475 (85.9%)
-     - 528/562 (94.0%)
+     - 598/632 (94.6%)
+     - 754/778 (96.9%)
 
-The line total misses the 90% target. Before the dual-stack changes it was
-366/380 (96.3%) lines and 483/488 (99.0%) branches. The tests that ``make
-coverage`` runs are those of plm_v4, so the IPv6 branches of the shared units
-(the IPv6 dispatch of plm_update_engine, the IPv6 RAM selects of
-plm_update_access, the dual-stack arms of the resolver) and the plm_pkg
-functions used only by the IPv6 stages count as missed, and the units that
-exist only in plm_ds are not counted at all. Running the dual-stack core
-tests in the coverage build is the fix and has not been done.
+The waivers exclude 54 line points and 8 branch points.
 
-Ten line points are waived (five state machine defaults and five lines of
-``h3_taps``) and no branch point.
+The plm_v4 figures before the dual-stack changes were 366/380
+(96.3%) lines and 483/488 (99.0%) branches over all 25 plm_core tests, and the
+plm_v4-only run of the dual-stack tree gave 408/475 (85.9%) lines and 528/562
+(94.0%) branches.
+
+The IPv6 RAM selects of plm_update_access, the IPv6 dispatch of
+plm_update_engine and every line of plm_hash_probe_v6 are now reached.
+
+Of the points still missed, 22 sit on a line whose arm is a ``return``,
+which Verilator does not count.
 
 Gaps
 ----
 
-Both totals pass, but a few parts of the update path are not reached. The
-cuckoo displacement writes, missed in an earlier run, are now reached by
-``bank_fill``.
+The table lists every point of the dual-stack and shared units that the
+tests do not reach, grouped by cause, and whether a test can reach it.
 
 .. list-table::
    :header-rows: 1
 
    * - Where
      - What is missed
-     - Test that could reach it
-   * - plm_update_bank.sv, plm_update_expand.sv, plm_update_access.sv,
-       sweep step
-     - The sweep never meets a cycle in which its write is not accepted.
-     - A sweep that shares its port with other traffic, for example lookups
-       issued right after reset. Not analysed whether the design allows it.
-   * - plm_update_access.sv, ``default`` access state
-     - An access still waiting for its read to return
-     - Not analysed yet.
-   * - plm_allocator_pool.sv, ``alloc_blocked``
-     - An allocation that arrives while the free list refresh is still
-       pending and no block of that class is reserved
-     - Back-to-back allocations of one class, as in churn with a burst of
-       /17 to /24 inserts into new /16 segments.
-   * - plm_update_engine.sv, ``block_class``
-     - Every size above one
-     - Any test that builds a node array or bucket of more than one word
-       should reach these, so this may be a counting effect of Verilator on
-       functions used in ``always_comb``. Not checked yet.
-   * - plm_allocator.sv, ``class_fits``
-     - All four arms, although the function is evaluated every cycle
-     - The function is only used in continuous assignments, and Verilator
-       appears not to count function bodies there. Not checked yet, so the
-       points stay counted as missed.
+     - Reachable by
+   * - plm_update_root.sv, link command
+     - a link delete or modify of a length that the root entry does not
+       list, a link delete whose prefix is absent under a listed length, and
+       a link modify whose prefix is absent (``ST_NOT_FOUND`` from
+       ``S_SLOT_PICK``, ``S_LINK_FIND`` and ``S_LINK_MODIFY``)
+     - A directed step in ``v6_link_keep``: with a /48 and an /80 under one
+       /32, delete and modify a /72 and a second /80 of that /32, each
+       expected to give not found with nothing changed. ``v6_mixed`` draws
+       its deletes and modifies from live routes, so it does not hit these.
+   * - plm_update_root.sv and plm_update_engine.sv, root entry creation
+     - the QL1 allocation failing (``ST_NO_SPACE``), the root hash full
+       (``ST_BANK_FULL`` and the immediate free of the new node), and the
+       engine completing a part-two insert whose ``ROOT_ENSURE`` failed
+     - A new test, for example ``v6_root_full``: the root hash index is
+       linear in the /32 (H3), so the testbench can pick, with
+       ``bank_hash`` of ``GROUP_ROOT``, more /32s than a bucket pair and its
+       stash hold that all fall into the same two buckets, insert a /48
+       under each, and expect bank full with the table unchanged. QL1
+       exhaustion needs 32,768 /32s at full size, so it needs a small
+       dual-stack build with a reduced ``QL1_DEPTH``.
+   * - plm_update_root.sv, link bank full
+     - ``link_bank_op.full`` on a link insert, with and without a root
+       entry created by the same command
+     - The same construction on a link bank: /80s under one /32 whose link
+       keys collide in both sub-tables of their slot's bank. For the variant
+       with a new root entry, the colliding entries come from other /32s.
+   * - plm_update_root.sv, unreachable
+     - ``bad_command`` (plm_update_engine sends ``ROOT_LINK`` only for IPv6
+       /65 to /128 with opcodes 1 to 3), a ``ROOT_RELEASE`` that finds no
+       root entry (the engine only releases an entry that the same command
+       found or created), ``created_q`` on the link full and link exists
+       arms (a root entry created by this command has four free slots and
+       no link entries), the ``if (returned)`` else arm of a QL1 read (as in
+       plm_update_access) and the ``default`` arm of the state machine (20
+       states in 5 bits)
+     - No test. These want waivers once the unit has settled.
+   * - plm_update_trie_blocks.sv, rollback
+     - rollback of an edited child array and of a new PL1 node
+     - plm_v4, small build: fill the bucket pair and stash of one IPv4 long
+       bank as ``bank_fill`` does, then insert one more route of that bank
+       under a /16 with no routes, so the place fails after the PL1 node was
+       allocated (and, below an existing PL1 node with no child for its
+       nibble, after the edited array).
+   * - plm_update_trie.sv, plm_update_trie_blocks.sv, plm_pkg.sv
+     - ``level_ram``, ``block_class``, ``result_lane`` and ``h3_row``
+     - Reached, but their arms end in ``return`` and Verilator does not
+       count them (see above).
+   * - plm_pkg.sv, ``bank_hash``
+     - the whole function
+     - No RTL unit calls it. The dual-stack testbench does, in
+       ``v6_merge_budget``, which is not dispatched yet.
+   * - plm_trie_part2.sv, ``level_issue`` and ``level_depth``
+     - both functions
+     - Unreachable: they only set localparams and generate conditions. They
+       want waivers once the unit has settled.
+   * - plm_csr.sv
+     - the plm_v4 arms of the occupancy reads (``DUAL_STACK`` clear), reads
+       at the plm_v4 high-water and stash offsets, and writes of the family
+       and opcode registers with their byte strobe clear
+     - The plm_v4 top tests (``test-v4``) for the plm_v4 arms, which
+       ``make coverage`` does not run. The reads and the partial writes by a
+       step in ``ds_axi`` that reads the plm_v4 occupancy offsets and writes
+       each command register once with a clear strobe.
 
-``build/coverage/uncovered.txt`` gives the exact lines after each run.
+Gaps outside the dual-stack units, from the plm_v4 runs, are unchanged:
+the sweep steps of plm_update_bank and plm_update_expand never meet a write
+that is not accepted (the same argument as for plm_update_access probably
+holds, not checked), the cuckoo walk of plm_update_bank never has a dead
+walk on one side, and plm_allocator_pool never blocks an allocation behind a
+pending free list refresh.
+
+``COV_DIR/uncovered.txt`` gives the exact lines after each run.

@@ -1,4 +1,5 @@
-# Line and branch coverage of the RTL over the top-level tests. Include after dv/dv.mk.
+# Line and branch coverage of the RTL over the top-level tests of plm_core and
+# plm_ds. Include after dv/dv.mk.
 
 COV_DIR ?= $(BUILD)/coverage
 COV_MIN ?= 90
@@ -41,15 +42,48 @@ $(foreach test,$(DV_TESTS),$(eval $(call cov_test_rules,$(test))))
 .PHONY: cov-runs coverage coverage-report
 cov-runs: $(addprefix cov-run-,$(DV_TESTS))
 
+# Dual-stack benches. dv/ds.mk and dv/ds_core.mk are read after this file, so
+# their names appear only in recipes, and each bench is built by their own
+# rule in a sub-make that points DS_BUILD here and adds the coverage flags.
+COV_DS_DIR = $(COV_DIR)/ds
+COV_DS_TESTS = $(DSC_TESTS) $(DS_TESTS)
+COV_DS_RUNS = $(addprefix cov-dsc-run-,$(DSC_TESTS)) $(addprefix cov-ds-run-,$(DS_TESTS))
+
+.PHONY: cov-ds-build-core cov-ds-build-top
+cov-ds-build-core cov-ds-build-top: cov-ds-build-%: $(COV_DIR)/coverage.vlt
+	+@$(MAKE) -f $(COV_TOP) --no-print-directory DS_BUILD=$(COV_DS_DIR) \
+	  'DS_VFLAGS=$(DS_VFLAGS) --coverage-line $(COV_DIR)/coverage.vlt' \
+	  $(COV_DS_DIR)/$*/Vplm_ds_tb_top
+
+# Same seeds and arguments as dv/ds.mk and dv/ds_core.mk
+define cov_ds_run
+	@mkdir -p $(COV_DIR)/data
+	@rm -f $(COV_DIR)/data/$*.dat
+	@if $(COV_DS_DIR)/$(1)/Vplm_ds_tb_top $(DS_RUN_FLAGS) +verilator+seed+$(DS_SEED_$*) +SEED=$(DS_SEED_$*) \
+	    +verilator+coverage+file+$(COV_DIR)/data/$*.dat \
+	    +TEST=$* $(DS_ARGS_$*) > $(COV_DIR)/data/$*.log 2>&1; \
+	  then echo "$*: pass"; else echo "$*: FAILED (see $(COV_DIR)/data/$*.log)"; \
+	  rm -f $(COV_DIR)/data/$*.dat; fi
+endef
+
+cov-dsc-run-%: cov-ds-build-core
+	$(call cov_ds_run,core)
+
+cov-ds-run-%: cov-ds-build-top
+	$(call cov_ds_run,top)
+
 coverage:
 	@start=$$(date +%s); \
-	$(MAKE) -f $(COV_TOP) --no-print-directory $(if $(DV_JOBS),-j $(DV_JOBS)) cov-runs && \
+	$(MAKE) -f $(COV_TOP) --no-print-directory $(if $(DV_JOBS),-j $(DV_JOBS)) cov-runs $(COV_DS_RUNS) && \
 	$(MAKE) -f $(COV_TOP) --no-print-directory coverage-report; status=$$?; \
 	echo "coverage run time: $$(( $$(date +%s) - start )) s"; exit $$status
 
 # Points of v_line pages count as lines, v_branch as branches, each summed
 # over instances. A waiver names a file, a fragment of exactly one of its
 # lines and a reason, and any waiver that does not match that way is an error.
+# A fragment that starts with a space must match from the start of the line,
+# indentation included. A waiver on the first line of a function also covers
+# its body up to endfunction, for functions that only run at elaboration.
 define COV_SUMMARY
 function fail(message) { print "coverage: " message; failed = 1; exit 1 }
 
@@ -63,10 +97,20 @@ BEGIN {
     waiver_text[waiver_count] = part[2]
     hits = 0
     line_number = 0
+    in_function = 0
     while ((status = getline source < part[1]) > 0) {
       line_number++
-      if (index(source, part[2])) { hits++; waived[part[1] ":" line_number] = 1 }
+      position = index(source, part[2])
+      if (part[2] ~ /^[ \t]/ ? position == 1 : position > 0) {
+        hits++
+        waived[part[1] ":" line_number] = 1
+        if (source ~ /^[ \t]*function[ \t]/) in_function = 1
+      } else if (in_function) {
+        waived[part[1] ":" line_number] = 1
+        if (source ~ /^[ \t]*endfunction/) in_function = 0
+      }
     }
+    if (in_function) fail("no endfunction after waiver: " entry)
     if (status < 0) fail("cannot read " part[1])
     close(part[1])
     if (hits != 1) fail("waiver matches " hits " lines: " entry)
@@ -152,7 +196,7 @@ endef
 # Merge, annotate and summarize
 coverage-report: export COV_PROGRAM := $(value COV_SUMMARY)
 coverage-report:
-	@missing=0; for test in $(DV_TESTS); do \
+	@missing=0; for test in $(DV_TESTS) $(COV_DS_TESTS); do \
 	  data=$(COV_DIR)/data/$$test.dat; \
 	  if ! test -s $$data; then echo "missing coverage data: $$test"; missing=1; \
 	  elif ! head -1 $$data | grep -q '^# SystemC::Coverage-3$$' || \
@@ -160,7 +204,7 @@ coverage-report:
 	    echo "cannot parse coverage data: $$data"; missing=1; fi; \
 	done; test $$missing -eq 0
 	@rm -rf $(COV_DIR)/annotated
-	verilator_coverage --write $(COV_DIR)/merged.dat $(addprefix $(COV_DIR)/data/,$(addsuffix .dat,$(DV_TESTS)))
+	verilator_coverage --write $(COV_DIR)/merged.dat $(addprefix $(COV_DIR)/data/,$(addsuffix .dat,$(DV_TESTS) $(COV_DS_TESTS)))
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@awk -v min=$(COV_MIN) -v waivers=$(COV_WAIVERS) -v uncovered=$(COV_DIR)/uncovered.txt \
 	  "$$COV_PROGRAM" $(COV_DIR)/merged.dat; status=$$?; \
