@@ -69,7 +69,7 @@ for kind in control data; do
       grep -q -P "^[^\t]*\t[^\t]*\t\Q$file\E\t$line\t" "$table" && continue
       new=$(apply_operator "$text") || continue
       unit=$(basename "$file" .sv)
-      next_id=$(( $(wc -l < "$table") ))
+      next_id=$(( $(awk -F'\t' 'NR > 1 { id = substr($1, 2) + 0; if (id > top) top = id } END { print top + 0 }' "$table") + 1 ))
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" \
         "$(echo "$text" | sed 's/^\s*//')" "$(echo "$new" | sed 's/^\s*//')" "tbd" >> "$table"
       want=$((want - 1))
