@@ -82,18 +82,27 @@ clean:
 	rm -rf $(BUILD)
 
 # Full-size synthesis in the OpenROAD flow, then slow-corner timing after
-# pre-placement buffering. Outside CI: it takes about 15 minutes.
-SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
-SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/plm_v4/base
+# pre-placement buffering. Outside CI: plm_v4 takes about 15 minutes.
+# VARIANT=ds synthesizes plm_core with DUAL_STACK set at the plm_ds depths.
+VARIANT ?= v4
+SYNTH_CORES ?= $(shell nproc)
+SYNTH_CONFIG_v4 := syn/config.mk
+SYNTH_CONFIG_ds := syn/config_ds.mk
+SYNTH_WORK_v4 := $(CURDIR)/$(BUILD)/synth
+SYNTH_WORK_ds := $(CURDIR)/$(BUILD)/synth_ds
+SYNTH_CONFIG := $(SYNTH_CONFIG_$(VARIANT))
+SYNTH_WORK := $(SYNTH_WORK_$(VARIANT))
+SYNTH_RESULTS := $(SYNTH_WORK)/results/asap7/plm_$(VARIANT)/base
 
-.PHONY: synth
+.PHONY: synth synth-ds
 synth:
+	@test -n "$(SYNTH_CONFIG)" || { echo "VARIANT must be v4 or ds"; exit 1; }
 	@mkdir -p $(SYNTH_WORK)
-	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  PLM_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$$(nproc) synth
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) \
+	  PLM_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES) synth
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=$(SYNTH_RESULTS) PLM_ROOT=$(CURDIR) \
 	  openroad -no_splash -exit syn/repair_timing.tcl > $(SYNTH_WORK)/timing.rpt 2>&1
-	@grep -A2 "Number of cells\|  cells$$" $(SYNTH_WORK)/reports/asap7/plm_v4/base/synth_stat.txt | head -3
+	@grep " cells$$" $(SYNTH_WORK)/reports/asap7/plm_$(VARIANT)/base/synth_stat.txt | head -1
 	@echo "macros per RAM:"
 	@grep -E '^\s*fakeram7_2048x39 ' $(SYNTH_RESULTS)/1_2_yosys.v | \
 	  sed -E 's/^\s*fakeram7_2048x39\s+\\?//; s/\.g_macros.*//' | \
@@ -101,3 +110,6 @@ synth:
 	@grep -E "^worst slack max|^tns max" $(SYNTH_WORK)/timing.rpt
 	@awk '/^worst slack max/ { found = 1; if ($$4 < 0) exit 1 } END { if (!found) exit 1 }' \
 	  $(SYNTH_WORK)/timing.rpt
+
+synth-ds:
+	$(MAKE) synth VARIANT=ds

@@ -1,23 +1,27 @@
 Synthesis and timing
 ====================
 
-The full-size plm_core of plm_v4 is synthesized by the stock OpenROAD flow
-on ASAP7 (``make synth``, configuration and constraints in syn/). plm_ds has
-no synthesis configuration yet and has not been synthesized. The frontend is
-slang, the synthesis options are ``-noabc``, and every array above 4,096 bits
-is tiled from fakeram7_2048x39 macros by plm_ram. Timing is then checked at
-the slow corner (RVT, SS libraries) with OpenROAD after pre-placement
-buffering (``repair_design -pre_placement``). No placement, clock tree or
-wire parasitics are included, so the figures show logic depth and fanout,
-not wire delay.
+The full-size plm_core is synthesized by the stock OpenROAD flow on ASAP7,
+for plm_v4 with ``make synth`` (syn/config.mk) and for plm_ds with ``make
+synth VARIANT=ds`` or ``make synth-ds`` (syn/config_ds.mk). Both use the same
+flow settings and constraints. The plm_ds configuration builds plm_core with
+``DUAL_STACK`` set and the depths that plm_ds gives it, and raises the loop
+limit of the slang frontend as ``make elab`` does. ``SYNTH_CORES`` sets the
+number of cores the flow may use (all by default). The frontend is slang, the
+synthesis options are ``-noabc``, and every array above 4,096 bits is tiled
+from fakeram7_2048x39 macros by plm_ram. The flow then maps the flat netlist
+to cells with ABC. Timing is checked at the slow corner (RVT, SS libraries)
+with OpenROAD after pre-placement buffering (``repair_design
+-pre_placement``). No placement, clock tree or wire parasitics are included,
+so the figures show logic depth and fanout, not wire delay.
 
 Paths from ``rst_n`` are excluded before placement. The reset net has no
 buffer tree yet, so those paths would only show its unbuffered fanout. They
 must be timed after placement. The ports carry 30% of the period as input and
 output delay.
 
-Size
-----
+Size of plm_v4
+--------------
 
 .. list-table::
    :header-rows: 1
@@ -77,8 +81,8 @@ A result word of three next hops fills 60 of the 78 bits of its two macro
 columns (77 percent). The bank sub-tables use a quarter of their macros'
 depth, because 512 buckets are what the load needs and a macro is 2,048 deep.
 
-Timing at 425 MHz (2,353 ps), slow corner
------------------------------------------
+Timing of plm_v4 at 425 MHz (2,353 ps), slow corner
+----------------------------------------------------
 
 After the dual-stack changes the worst setup slack over the whole design is
 +792 ps; the path analysis below was made before them, at +768 ps. The worst
@@ -127,6 +131,339 @@ longest-candidate select included, has at least 1,289 ps. The update
 engine's control has at least 1,037 ps. None of these needed a change. The
 margin left for wires after placement is not known, so the real check is
 ``make pnr`` (below).
+
+plm_ds
+------
+
+The plm_ds figures come from a copy of the tree taken at 19:14 UTC on
+20 December 2026. plm_update_root, plm_update_trie, plm_trie_walker and
+plm_trie_part2 were being changed at that time, so their later versions may
+differ from what was measured. The machine was shared with other builds and
+ran at a load average of 25 to 38 on 8 cores, so the run times below are
+longer than on an idle machine.
+
+``make synth VARIANT=ds`` ran for two hours on that copy: 1 hour 50 minutes of
+synthesis, 80 minutes of it in ABC, and about 10 minutes of timing. The worst
+setup slack at the slow corner is +663 ps, with no failing path.
+
+Size of plm_ds
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - plm_ds
+     - plm_v4
+   * - cells, macros included
+     - 875,890
+     - 210,169
+   * - flops
+     - 138,222
+     - 32,861
+   * - fakeram7_2048x39 macros
+     - 1,985
+     - 788
+   * - area of cells and macros
+     - 6.78 mm2
+     - 2.67 mm2
+
+The macros per RAM are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Macros
+     - Words x bits
+   * - result
+     - 410
+     - 419,840 x 60
+   * - QL1 to QL4 nodes
+     - 48, 72, 96 and 144
+     - 32K, 48K, 64K and 96K x 117
+   * - IPv6 banks, two sub-tables of 16 banks
+     - 288
+     - 256 x 340 per bank and sub-table
+   * - PL2 nodes
+     - 255
+     - 174,080 x 117
+   * - link banks, two sub-tables of 4 banks
+     - 136
+     - 256 x 628 per bank and sub-table
+   * - IPv4 long banks, two sub-tables of 8 banks
+     - 96
+     - 512 x 212 per bank and sub-table
+   * - PL1 nodes
+     - 69
+     - 47,104 x 117
+   * - private next hops of /7 to /15, both families
+     - 66
+     - 2^(k+1) x 21
+   * - segment root and prefix
+     - 64 and 64
+     - 128K x 18 and 128K x 26
+   * - allocator state (PL2, result, PL3, PL4, QL2, QL3, QL4)
+     - 53
+     - eight blocks per 32-bit word
+   * - PL4 and PL3 nodes
+     - 48 and 24
+     - 32K and 16K x 117
+   * - root hash, two sub-tables
+     - 36
+     - 4,096 x 332 per sub-table
+   * - private stored lengths
+     - 16
+     - four entries per word
+
+The IPv6 and link bank sub-tables use an eighth of their macros' depth.
+
+Timing of plm_ds at 425 MHz (2,353 ps), slow corner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 400 worst endpoints, from +663 to +722 ps, are all in the IPv6 group of
+plm_update_bank and all start at the walk level register ``level_q``. They end
+in the bank port registers, the walk's path registers and the port requests.
+``level_q`` selects the walk's bucket word, and the path then runs through XOR
+gates and wide AND and OR gates, which fits the hash of the victim's key to
+its next bucket index and the compare with the indices already on the walk.
+Most of the first 700 ps of the worst path is the buffer tree of ``level_q``
+and the word select, which fan out over the 340-bit bucket words. The IPv4
+group had its worst path on the same register in plm_v4. The worst path out of
+a macro has +967 ps, from the stored-length RAM of plm_update_expand back to
+its own address, and the worst path from the advance flop has +1,083 ps, to
+``req_ready``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths ending in
+     - Slack (ps)
+   * - plm_update_bank, IPv6 group
+     - 663
+   * - plm_update_bank, link group
+     - 748
+   * - plm_update_bank, IPv4 group
+     - 765
+   * - plm_update_bank, root group
+     - 813
+   * - plm_update_expand
+     - 967
+   * - plm_allocator
+     - 981
+   * - plm_update_engine
+     - 989
+   * - plm_trie_part2
+     - 1,115
+   * - plm_trie_walker
+     - 1,162
+   * - plm_hash_probe_v6
+     - 1,271
+   * - plm_resolver
+     - 1,286
+   * - plm_hash_probe
+     - 1,314
+   * - plm_update_root
+     - 1,360
+   * - plm_frontend
+     - 1,366
+   * - plm_segment
+     - 1,473
+
+As for plm_v4, these figures include no wire delay, so they show logic depth
+and fanout only.
+
+Where the logic is
+~~~~~~~~~~~~~~~~~~
+
+To see where the logic is, the same source was also taken through the coarse
+and fine Yosys steps of the flow with the hierarchy kept, up to generic gates
+and flops, and counted per unit before ABC. The plm_v4 core was counted the
+same way. Counts of generic gates are not cell counts, but they are what ABC
+has to map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - plm_v4 gates and flops
+     - plm_ds gates and flops
+     - plm_ds flops
+   * - plm_hash_probe_v6
+     -
+     - 265,864
+     - 78,123
+   * - plm_update_bank, IPv6 group
+     -
+     - 83,261
+     - 5,371
+   * - plm_update_bank, link group
+     -
+     - 77,220
+     - 9,377
+   * - plm_trie_walker
+     - 42,467
+     - 62,917
+     - 2,556
+   * - plm_hash_probe
+     - 52,683
+     - 52,971
+     - 16,891
+   * - plm_allocator
+     - 16,264
+     - 40,351
+     - 4,607
+   * - plm_trie_part2
+     -
+     - 34,181
+     - 2,117
+   * - plm_update_bank, IPv4 group
+     - 32,954
+     - 32,953
+     - 3,422
+   * - plm_update_bank, root group
+     -
+     - 28,556
+     - 5,153
+   * - plm_update_engine
+     - 17,371
+     - 22,196
+     - 3,534
+   * - plm_update_expand
+     - 15,575
+     - 17,502
+     - 5,989
+   * - plm_segment
+     - 3,275
+     - 6,359
+     - 220
+   * - plm_update_root
+     -
+     - 4,516
+     - 679
+   * - other units and muxes
+     - 3,167
+     - 4,950
+     - 1,880
+   * - total
+     - 183,756
+     - 733,837
+     - 139,919
+
+plm_ds has four times the logic of plm_v4, and the IPv6 probe alone has more
+than all of plm_v4. Most of the probe is in its 21 banks (16 IPv6, four link
+and the root hash), each a plm_hash_bank with a 16-entry stash in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of plm_hash_probe_v6
+     - Flops
+   * - stash keys and next hops
+     - 32,800
+   * - bucket registers of the compare stage (``bucket_q``)
+     - 16,568
+   * - hold registers of the bank RAMs (plm_ram ``hold_q``)
+     - 16,568
+   * - bank indices, keys, candidates and the rest of the pipeline
+     - 12,187
+
+Every stash entry is compared against the full key twice, once for the lookup
+in the compare stage and once for the update side's stash query. With the
+eight bucket ways this is 40 comparators per bank, on 64-bit keys in the IPv6
+banks and on 136-bit keys in the link banks, about 64,000 XOR gates in all.
+The stash write enables and the pipeline enables add one multiplexer per
+flop. The bucket words are held twice, because the bank registers the RAM
+output in ``bucket_q`` at every advance and plm_ram keeps its own copy in
+``hold_q`` for the cycle after a read during a stall.
+
+Run time
+~~~~~~~~
+
+No Yosys pass stalls. The time goes to ABC, which maps the whole flat netlist
+in one call. Times are wall-clock on the loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - plm_ds
+     - IPv6 probe alone, flat
+     - IPv6 probe alone, hierarchy kept
+   * - frontend (slang) and canonical netlist
+     - 1.4 min
+     - under 1 min
+     - under 1 min
+   * - Yosys passes before ABC
+     - 26 min
+     - 2.3 min
+     - 3 min
+   * - ABC
+     - 80 min
+     - 32 min
+     - 19 min
+   * - synthesis step (1_2_yosys), total
+     - 108 min
+     - 35 min
+     - 22 min
+
+Before ABC no single pass of the plm_ds run took longer than 70 s. The time is
+spread over several hundred passes, most of them repeated ``opt`` passes over
+the whole flat netlist. The earlier run of the probe alone that was stopped
+after 40 minutes was most likely still in ABC, since the probe alone needs 35
+minutes on this machine.
+
+To see which ABC commands take the time, the probe's netlist was mapped again
+with the flow's script (abc_speed.script) and ABC's ``time`` command after
+every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ABC command
+     - Calls
+     - Time (s)
+   * - ``&dch``
+     - 1
+     - 488
+   * - ``&synch2``
+     - 5
+     - 999
+   * - ``&if -g -K 6``
+     - 5
+     - 145
+   * - ``&nf``
+     - 6
+     - 113
+   * - the rest (``&syn2``, ``&st``, buffering and sizing)
+     - 
+     - 92
+   * - total
+     -
+     - 1,837
+
+``&dch`` and ``&synch2`` compute structural choices by SAT sweeping over the
+whole network and take 81% of the time. In these runs the ABC time grew
+faster than the netlist. plm_v4, with 184K gates before ABC, took 11 to 14
+minutes in ABC in earlier runs, and the probe alone, with 248K gates, took 32
+minutes.
+
+Two changes would make the run shorter, and neither has been made.
+
+- In the flow, ``SYNTH_HIERARCHICAL = 1`` lets ABC map every module above
+  1,000 NAND2 equivalents on its own. The probe alone then took 19 instead
+  of 32 minutes in ABC, with 392,984 instead of 390,469 cells. The whole of
+  plm_ds, from the same copy of the tree, took 54 instead of 108 minutes for
+  the synthesis step (35 minutes in ABC), with 910,895 instead of 875,890
+  cells, the same area within 0.1%, and +640 instead of +663 ps of worst
+  slack from the same ``level_q`` register. The plm_v4 figures were taken
+  flat, and the netlist names change, so the timing script would need
+  hierarchical names for its per-unit reports.
+- In the RTL, fewer stash entries or fewer comparators per entry in the IPv6,
+  link and root banks. The stash depth is ``STASH_DEPTH`` in plm_pkg (16, one
+  value for every group), and plm_hash_bank compares each entry with the
+  lookup key and with the update query key. The stash depth is a capacity
+  decision, so it is not changed for synthesis run time.
 
 Place and route of the result RAM
 ---------------------------------

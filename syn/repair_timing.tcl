@@ -26,10 +26,16 @@ report_worst_slack -max
 report_tns
 report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 -fields {fanout} -digits 1
 
-# Worst path into each unit, and out of the RAM macros
+# Worst path into each unit, and out of the RAM macros. The g_ds units exist
+# only with DUAL_STACK set.
 foreach unit {u_frontend u_segment u_trie_walker u_hash_probe u_resolver u_update_engine
-              u_update_expand u_update_bank u_allocator} {
+              u_update_expand u_update_bank u_allocator
+              g_ds.u_trie_part2 g_ds.u_hash_probe_v6 g_ds.u_update_root
+              g_ds.u_update_bank_v6 g_ds.u_update_bank_root g_ds.u_update_bank_link} {
   set cells [get_cells -quiet "${unit}.*"]
+  if {[llength $cells] == 0} {
+    continue
+  }
   puts "unit $unit"
   report_checks -path_delay max -to $cells -group_path_count 1 -format end
 }
