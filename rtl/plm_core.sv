@@ -24,7 +24,6 @@ module plm_core
     parameter int unsigned ROOT_BUCKETS = 4096,
     parameter int unsigned LINK_BUCKETS = 256,
     parameter int unsigned HOLDBACK_DEPTH = 16,
-    localparam int unsigned BANK_ENTRIES_W = 17,
     localparam int unsigned BANKS = DUAL_STACK ? DS_BANK_COUNT : V4_BANKS,
     localparam int unsigned POOLS = DUAL_STACK ? DS_POOLS : V4_POOLS
 ) (

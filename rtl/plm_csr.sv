@@ -9,7 +9,6 @@ module plm_csr
     parameter bit DUAL_STACK = 0,
     localparam int unsigned ADDR_W = 12,
     localparam int unsigned DATA_W = 32,
-    localparam int unsigned BANK_ENTRIES_W = 17,
     localparam int unsigned BANKS = DUAL_STACK ? DS_BANK_COUNT : V4_BANKS,
     localparam int unsigned POOLS = DUAL_STACK ? DS_POOLS : V4_POOLS
 ) (

@@ -54,8 +54,6 @@ module plm_ds
     output logic                    irq
 );
 
-  localparam int unsigned BANK_ENTRIES_W = 17;
-
   logic                                         cmd_valid;
   logic                                         cmd_ready;
   cmd_t                                         cmd;

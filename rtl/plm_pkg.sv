@@ -182,6 +182,9 @@ package plm_pkg;
   localparam int unsigned BANK_IDX_MAX_W = 16;
   localparam int unsigned MAX_CUCKOO_MOVES = 4;
 
+  // Field width of the bank entries registers
+  localparam int unsigned BANK_ENTRIES_W = 17;
+
   typedef struct packed {
     logic                valid;
     logic [V4_KEY_W-1:0] key;

@@ -44,8 +44,6 @@ module plm_v4
     output logic                    irq
 );
 
-  localparam int unsigned BANK_ENTRIES_W = 17;
-
   logic                                    cmd_valid;
   logic                                    cmd_ready;
   cmd_t                                    cmd;
