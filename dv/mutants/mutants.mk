@@ -6,15 +6,22 @@ MUTANT_TIMEOUT ?= 1200
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_UNITS := dv/mutants/ci_units
 
-# Rows of the units in ci_units, as id:test
-MUTANT_ROWS := $(shell awk -F'\t' 'NR == FNR { units[$$1] = 1; next } \
-  FNR > 1 && ($$2 in units) { print $$1 ":" $$8 }' $(MUTANT_UNITS) $(MUTANT_TABLE))
-MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+# Every row as id:test, and the ids of the units in ci_units. A row outside
+# ci_units still gets its target, so it can be run on its own.
+MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$8 }' $(MUTANT_TABLE))
+MUTANT_IDS := $(shell awk -F'\t' 'NR == FNR { units[$$1] = 1; next } \
+  FNR > 1 && ($$2 in units) { print $$1 }' $(MUTANT_UNITS) $(MUTANT_TABLE))
 
-mutant_binary_of = $(strip \
+# The root and IPv6 probe benches have several builds, and every build holds
+# the mutated unit, so a row rebuilds all of them
+mutant_binaries_of = $(strip \
   $(if $(filter unit_allocator,$(1)),$(UNIT_ALLOC_DIR)/Vtb_allocator, \
   $(if $(filter unit_csr,$(1)),$(UNIT_CSR_DIR)/Vtb_csr, \
-  $(DV_BUILD)/$(call dv_build_of,$(1))/Vplm_tb_top)))
+  $(if $(filter unit_root,$(1)), \
+    $(sort $(foreach run,$(UNIT_ROOT_RUNS),$(UNIT_ROOT_DIR)/$(UNIT_ROOT_BUILD_$(run))/Vtb_root)), \
+  $(if $(filter unit_probe_v6,$(1)), \
+    $(sort $(foreach run,$(UNIT_PROBE_V6_RUNS),$(call unit_probe_v6_binary,$(run)))), \
+  $(DV_BUILD)/$(call dv_build_of,$(1))/Vplm_tb_top)))))
 
 # A kill means something only if the test passes without the fault, so each
 # row also waits for its test on the baseline build
@@ -22,8 +29,8 @@ mutant_baseline_of = $(if $(filter unit_%,$(1)),$(1),dv-run-$(1))
 
 define mutant_rules
 .PHONY: mutant-$(1)
-mutant-$(1): $(call mutant_binary_of,$(2)) | $(call mutant_baseline_of,$(2))
-	@MUTANT_WORK=$(MUTANT_WORK) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(1) $$<
+mutant-$(1): $(call mutant_binaries_of,$(2)) | $(call mutant_baseline_of,$(2))
+	@MUTANT_WORK=$(MUTANT_WORK) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) dv/mutants/run.sh $(1) $$^
 endef
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rules,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Planted faults of dv/mutants/table.tsv, run from the repository root.
-#   dv/mutants/run.sh ID BINARY        apply the fault of row ID to a copy of the
-#                                      repository, rebuild BINARY there and run the test
+#   dv/mutants/run.sh ID BINARY...     apply the fault of row ID to a copy of the
+#                                      repository, rebuild every BINARY there and run the test
 #   dv/mutants/run.sh --summary ID...  report the verdicts, fail unless every row is killed or waived
 # make mutants calls both after building the baseline testbenches.
 set -uo pipefail
@@ -42,6 +42,7 @@ fi
 
 id=${1:?row id}
 binary=${2:?baseline binary}
+binaries=("${@:2}")
 start=$(date +%s)
 unit=-
 test=-
@@ -59,15 +60,23 @@ row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
 [ -n "$row" ] || record "not in the table"
 IFS=$'\t' read -r _ unit file line _ old new test <<< "$row"
 
-# The baseline is copied to the same relative place in the copy
+# The baseline is copied to the same relative place in the copy. The root
+# and IPv6 probe benches keep one folder per build under their own folder.
 base=$(dirname "$binary")
+case "$test" in
+  unit_root | unit_probe_v6) base=$(dirname "$base") ;;
+esac
 case "$base" in
   /* | *..*) record "baseline folder $base is not inside the repository" ;;
 esac
-[ -x "$binary" ] || record "no baseline build $binary"
+for each in "${binaries[@]}"; do
+  [ -x "$each" ] || record "no baseline build $each"
+done
 case "$test" in
   unit_allocator) target=$test; settings=(UNIT_ALLOC_DIR="$base") ;;
   unit_csr) target=$test; settings=(UNIT_CSR_DIR="$base") ;;
+  unit_root) target=$test; settings=(UNIT_ROOT_DIR="$base") ;;
+  unit_probe_v6) target=$test; settings=(UNIT_PROBE_V6_DIR="$base") ;;
   *)
     target=dv-run-$test
     dv_build=$(dirname "$base")
@@ -101,7 +110,7 @@ cp -a "$base"/. "$copy/$base"/
 find "$copy/$base" -name '*.log' ! -name build.log -delete
 
 # Build errors, crashes and wall-clock time-outs are never kills
-timeout "$limit" make -C "$copy" -s --no-print-directory "${settings[@]}" "$binary" \
+timeout "$limit" make -C "$copy" -s --no-print-directory "${settings[@]}" "${binaries[@]}" \
   > "$copy/build.log" 2>&1
 status=$?
 [ $status -eq 124 ] && record "time-out"
