@@ -158,16 +158,11 @@ tested is never waived.
 Results
 -------
 
-These figures were measured with ``make coverage`` on a snapshot of the
-working tree, taken while plm_update_root, plm_update_trie, plm_trie_walker
-and plm_trie_part2 were still being changed, so their line numbers and
-counts move with the next edit. Every test passed except
-``v6_merge_budget``, which fails with "unknown test" because its task exists
-but plm_ds_tb_top.sv does not dispatch it yet. The recipe therefore stopped
-at the report with missing data, and the table below is the same report run
-over the other 35 tests: the 25 plm_core tests, seven dual-stack core tests
-and the three plm_ds top tests. The whole run took 3,952 s on 8 cores shared
-with synthesis and other test runs.
+These figures come from ``make coverage`` on a clean clone of the final
+tree, with every one of the 36 tests passing: the 25 plm_core tests, the
+eight dual-stack core tests and the three plm_ds top tests. The run took
+1,535 s with three test jobs on an 8-core machine that was running the CI
+command at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +177,14 @@ with synthesis and other test runs.
      - 48/50 (96.0%)
      - 48/54 (88.9%)
    * - plm_pkg.sv
-     - 6/16 (37.5%)
-     - 2/4 (50.0%)
+     - 9/16 (56.2%)
+     - 4/4 (100.0%)
    * - plm_trie_part2.sv
      - 6/12 (50.0%)
      - 4/4 (100.0%)
    * - plm_update_bank.sv
      - 46/46 (100.0%)
-     - 48/50 (96.0%)
+     - 49/50 (98.0%)
    * - plm_update_engine.sv
      - 37/38 (97.4%)
      - 58/58 (100.0%)
@@ -213,8 +208,8 @@ with synthesis and other test runs.
      - 100%
      - 100%
    * - total
-     - 598/632 (94.6%)
-     - 754/778 (96.9%)
+     - 601/632 (95.1%)
+     - 757/778 (97.3%)
 
 The waivers exclude 54 line points and 8 branch points.
 
@@ -289,9 +284,9 @@ tests do not reach, grouped by cause, and whether a test can reach it.
      - Reached, but their arms end in ``return`` and Verilator does not
        count them (see above).
    * - plm_pkg.sv, ``bank_hash``
-     - the whole function
-     - No RTL unit calls it. The dual-stack testbench does, in
-       ``v6_merge_budget``, which is not dispatched yet.
+     - nothing now
+     - No RTL unit calls it, but ``v6_merge_budget`` does from the
+       testbench, which reaches it.
    * - plm_trie_part2.sv, ``level_issue`` and ``level_depth``
      - both functions
      - Unreachable: they only set localparams and generate conditions. They

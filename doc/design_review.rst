@@ -86,8 +86,9 @@ listed in the README's known issues.
      - minor
      - Bucket classes go up to 32 words. The worst-case copy is the top row
        of the slot table.
-     - ``v6_ql1_worst`` (a 64-entry QL1 bucket, 22 words, copied alone and
-       right after a merging delete, at most 59.75 slots)
+     - ``v6_ql1_worst`` (the largest QL1 bucket copied alone and right after
+       a merging delete). Since the link counts left the QL1 bucket it is
+       60 entries in 20 words, at most 56.75 slots
    * - A PL1 node needs 30 + 16 + 30 bitmap bits, an 18-bit child pointer and
        a 19-bit result pointer, 113 bits against 112.
      - minor
@@ -141,11 +142,14 @@ in the design and the specification, and the design already met the third.
      - Result words hold three entries, so the 64-entry bucket is 22 words
        and its copy 44 accesses. The worst row with 27 merge accesses and
        four cuckoo moves comes to about 92 slots, under 96 (dual-stack rules in
-       doc/architecture.rst).
+       doc/architecture.rst). The link counts later left the QL1 bucket
+       (review of the dual-stack stages, below), so the largest QL1 bucket
+       is 60 entries and a command frees at most one result block.
      - ``merge_budget`` (the plm_v4 form: the largest PL1 bucket copied right
        after a delete whose blocks must merge) and ``v6_ql1_worst`` (the QL1
-       form after one merging block). The review of the dual-stack stages
-       below found a case with two merging blocks that this does not reach
+       form after one merging block), and ``v6_merge_budget`` for the case
+       with two merging blocks that the review of the dual-stack stages
+       found
    * - A pool whose only free block is the buddy pair 0-1. A delete has just
        unlinked node 8 while node 9 is in use, then insert A needs one node
        and insert B two. Without lookups 8 is released at once, A takes it

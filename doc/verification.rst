@@ -1134,8 +1134,8 @@ Readings of the specification
 Measurements
 ~~~~~~~~~~~~
 
-The figures below are from the core and top forms built from one copy of
-the tree, with the seeds of the make fragments.
+The figures below are from the core and top forms of the CI run of the
+final tree, with the seeds of the make fragments.
 
 .. list-table::
    :header-rows: 1
@@ -1153,8 +1153,8 @@ the tree, with the seeds of the make fragments.
      - 131,074 advancing cycles
    * - lookup rate with updates
      - ``ds_full_rate``
-     - 30,000 lookups in 40,000 advancing cycles (0.75 per cycle), 611
-       commands in the window (65.5 cycles each, 6.49 million updates per
+     - 30,000 lookups in 40,000 advancing cycles (0.75 per cycle), 619
+       commands in the window (64.6 cycles each, 6.58 million updates per
        second at 425 MHz)
    * - QL1 bucket rows
      - ``v6_ql1_worst``

@@ -74,8 +74,9 @@ core's command stream.
 - IPv6: part one (/17 to /32) in PL1 to PL4, part two (/33 to /48) in QL1
   to QL4 from a root hash on the first 32 bits, 16 IPv6 long banks (/49 to
   /64), and four link banks for /65 to /128 with up to four lengths per /32
-  (a fifth answers link full). A root entry and its QL1 node stay while any
-  link count is non-zero.
+  (a fifth answers link full). The link counts sit in a private RAM of the
+  root unit, so a QL1 bucket holds only next hops and hash counts. A root
+  entry and its QL1 node stay while any link count is non-zero.
 - Result words of three 20-bit next hops in two 39-bit macro columns, with
   constant tables from a bucket entry to its word and lane.
 - Buddy allocator with split, merge and a reserve block per class for deletes
@@ -97,7 +98,7 @@ core's command stream.
 | rtl/models/ | simulation model of the ASAP7 fakeram macro |
 | dv/ | testbench, reference model, generator, unit testbenches, mutants |
 | formal/ | SymbiYosys proofs |
-| model/ | Murphi models of the update protocol |
+| model/ | Murphi models of the update protocol and of the IPv6 root entry and link slot orders |
 | doc/ | architecture, interface, design review, verification, protocol models, proofs, synthesis |
 | syn/ | OpenROAD flow configuration, constraints, timing script and the place-and-route harness of the result RAM (syn/pnr/) |
 | sw/ | C register header `plm_regs.h` |
@@ -115,10 +116,10 @@ Test command: `make -k -j$(nproc) -Otarget lint elab test formal mutants`
 | `make mutants` | the planted faults of `dv/mutants/table.tsv`, each rebuilt from the test build and run on its test |
 | `make mutant-M07` | one row of the mutant table |
 | `make test-load` | full-size load of 524,288 generated routes with lookups running (about 35 minutes) |
-| `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes (estimated at about 3 hours, never run at full size) |
-| `make model` | the Murphi models with rumur (about 2 minutes) |
-| `make coverage` | line and branch coverage of the RTL over the top-level tests (about 4 minutes on 8 cores) |
-| `make synth` | full-size synthesis in the OpenROAD flow and slow-corner timing (about 15 minutes) |
+| `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes (estimated at about 3 hours of one core, never completed at full size) |
+| `make model` | the three Murphi models with rumur from Debian's package (about 20 minutes on 3 threads of a loaded machine) |
+| `make coverage` | line and branch coverage of the RTL over the plm_core tests of plm_v4 and the dual-stack core and plm_ds top tests (about 26 minutes with three jobs on a loaded 8-core machine) |
+| `make synth` | full-size synthesis of plm_v4 in the OpenROAD flow and slow-corner timing (about 15 minutes); `make synth VARIANT=ds` (or `make synth-ds`) the same for plm_ds (about 2 hours on a loaded machine) |
 | `make pnr` | place and route of the largest RAM (the result RAM tiling with its select and consumer register) alone in the OpenROAD flow |
 
 Every testbench binary is built once and its tests then run as separate
@@ -143,42 +144,42 @@ run of the current RTL. The others were measured as stated.
 | Latency, plm_v4, every lookup | at most 20, maximum equal to minimum | 17 counted cycles, minimum 17 and maximum 17 under random backpressure; 16 cycles with `resp_ready` held high; 17 with a sink that waits for valid | `make test` (latency, throughput, sink_waits) |
 | Latency, plm_ds, both families | at most 36, maximum equal to minimum | 28 counted cycles for every IPv4, IPv6 and mixed response under random backpressure; 27 cycles with `resp_ready` held high | `make test` (ds_latency, v6_mixed) |
 | Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds | `make test` (updates_full_rate, ds_full_rate) |
-| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.60 M (plm_v4) and 6.49 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
+| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.60 M (plm_v4) and 6.58 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
-| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 64-entry QL1 bucket rows at most 59.75, also after a merging delete. A worse case found by review is not measured (known issues) | `make test` (slot_table, merge_budget, v6_ql1_worst) |
+| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete; the worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
-| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 81.5%, PL2 82.8%, result 82.9%; banks at most 59.4% full, stashes empty. Measured before the dual-stack changes | `make test-load` |
+| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 81.5%, PL2 82.8%, result 82.9%; banks at most 59.4% full, stashes empty. The same figures before and after the dual-stack changes (last run on the tree before the link counts left the QL1 bucket) | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full); 462,265 of 524,288 accepted. Measured before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
-| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | not run (known issues). At one eighth of full size all 81,920 inserts and 3,276 churn commands succeed, no RAM above 10.4% of its depth | `make test-ds-load` (`+TABLE=65536 +V6_TABLE=16384` for the reduced run) |
+| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | not completed (known issues). At one eighth of full size all 81,920 inserts and 3,276 churn commands succeed, no RAM above 10.4% of its depth | `make test-ds-load` (`+TABLE=65536 +V6_TABLE=16384` for the reduced run) |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
-| RTL line and branch coverage | 90% | missed: 85.9% lines, 94.0% branches over the plm_core tests of plm_v4 (96.3% and 99.0% before the dual-stack changes) | `make coverage` |
-| Synthesis, full-size plm_core of plm_v4 | | 210,169 cells including 788 macros (result RAM 282), after the dual-stack changes (208,244 before); plm_ds not synthesized | `make synth` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | +792 ps for plm_v4 after the dual-stack changes (+768 ps before) | `make synth` |
+| RTL line and branch coverage | 90% | 95.1% lines, 97.3% branches over the 25 plm_core tests of plm_v4, the 8 dual-stack core tests and the 3 plm_ds top tests (doc/coverage.rst) | `make coverage` |
+| Synthesis, full-size plm_core | | plm_v4: 210,169 cells including 788 macros (result RAM 282). plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the tree before the link counts left the QL1 bucket; their RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +792 ps; plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), the plm_ds figure on the same earlier tree as its size | `make synth`, `make synth VARIANT=ds` |
 | Result RAM alone after placement and routing, slow corner | at least 0 | missed: no run reached routing. After placement -3,709 ps with the old mux select and +210 ps with the one-hot select now in plm_ram; after clock tree synthesis (its repair skipped) -256 ps on the read path and -344 ps setup, -355 ps hold over all register paths (doc/synthesis.rst) | `make pnr` |
 | Response order and latency proof | proved | k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved | bounded, depth 20 (18 with a free advance), three-pool allocator | `make formal` |
-| Protocol models | no error | 1.77 M and 13.4 M states, no error (IPv4 update protocol) | `make model` |
-| Mutants | every one killed, at most two waived | 29 of 30 killed, 1 waived as equivalent (M28) | `make mutants` |
+| Protocol models | no error | IPv4 update protocol 1.77 M and 13.4 M states; IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
+| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28); the six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches | `make mutants` |
 
 ## Known issues
 
-- A worst-case IPv6 command can exceed the slot budget. The review of the dual-stack stages (doc/design_review.rst) found an insert that copies a 63-entry QL1 bucket right after a delete whose two freed result blocks merge nine times in all, which needs at least 99 slots against 96. No test builds that allocator state; `v6_ql1_worst` reaches one merging block and measures at most 59.75. The proposed fix, link counts in a private RAM of plm_update_root so an empty QL1 node has no bucket, is not built.
-- The full-size dual-stack load (`make test-ds-load`, 524,288 IPv4 and 131,072 IPv6 routes) has never been run, because it is estimated at about 3 hours. At one eighth of full size every command succeeds and no RAM passes 10.4% of its depth. The plm_ds depths of PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks are planning figures, not set from a load.
-- plm_ds has not been synthesized or timed (`make synth` builds plm_v4 only). The link group of plm_update_bank alone was timed at +894 ps before placement at 425 MHz; nothing else of the IPv6 stages has been timed, and a synthesis of the IPv6 probe alone did not finish within 40 minutes.
+- `v6_merge_budget` rebuilds the worst IPv6 insert of the dual-stack review, but it cannot force four cuckoo moves on the /61: it fills both of the route's buckets in each sub-table, and the route went to the stash in two rows and into a bucket in one. That the freed blocks merge up to the largest class is inferred from the pools' high-water pointers; no port shows a merge.
+- The full-size dual-stack load (`make test-ds-load`, 524,288 IPv4 and 131,072 IPv6 routes) has never completed. One run, on the tree before the link counts left the QL1 bucket, was stopped after 2 hours 17 minutes (77 minutes of CPU on a loaded machine) with nothing in its log, because the progress lines are not flushed. At one eighth of full size every command succeeds and no RAM passes 10.4% of its depth. The plm_ds depths of PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks are planning figures, not set from a load.
+- plm_ds was synthesized and timed only on the tree before the link counts left the QL1 bucket (doc/synthesis.rst), so the figures do not include the count RAM (32 macros) or the later changes of plm_update_root, plm_update_trie and the trie levels. Its IPv6 probe holds more logic than all of plm_v4: 21 banks with a 16-entry stash each, every stash entry compared with the full key twice, and the bucket words held in two registers (the bank's and plm_ram's hold register). A smaller stash for the IPv6, root and link groups is a capacity decision that has not been taken. The synthesis takes about 2 hours, 80 minutes of it in ABC.
 - The largest RAM misses 425 MHz in layout, after two attempts. With the old row-number mux select the placement estimate was -3,709 ps at the slow corner, because the select bits were broadcast to mux cells all over the die. plm_ram now uses a one-hot row hit with an AND-OR select: +210 ps after placement, but -256 ps on the read path after clock tree synthesis (run without the clock tree repair), because the clock reaches the macros 568 ps after the consumer register, and -344 ps setup and -355 ps hold over all register paths. No run reached detailed routing (global routing had not converged after 25 minutes), so `make pnr` has never completed and would fail. The harness ports also fail against an ideal outside clock. The next step is the clock tree repair, and if that is not enough, a register per group of rows inside plm_ram, which adds one read cycle to every large RAM and one stage to the schedule. No RAM other than the result RAM has been placed.
-- Full-size capacity of plm_v4 rests on how the generator clusters routes. The RAM depths come from the load with 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (doc/verification.rst, Route clustering). With 8 blocks per region PL2 runs out before 512K routes (see the results table). The plm_v4 load was not rerun after the dual-stack changes.
-- Line coverage misses its 90% target: 85.9% lines and 94.0% branches. `make coverage` runs only the plm_core tests of plm_v4, which cannot reach the IPv6 branches of the shared update units (plm_update_engine 71.1%, plm_update_access 66.7% of lines) or most of the plm_pkg functions, and it does not cover the units that exist only in plm_ds. Adding the dual-stack core tests to it is the fix. The mutant table has no row in the plm_ds-only units (plm_trie_part2, plm_hash_probe_v6, plm_update_root, plm_alloc_mux).
+- Full-size capacity of plm_v4 rests on how the generator clusters routes. The RAM depths come from the load with 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (doc/verification.rst, Route clustering). With 8 blocks per region PL2 runs out before 512K routes (see the results table).
+- Coverage gaps (doc/coverage.rst). Not reached at the top level: link deletes and modifies of absent routes, a failed QL1 allocation and full root or link banks in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks. Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run unreached (doc/coverage.rst). The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux.
 - The hold-back proof covers the three-pool allocator of plm_v4 only. It is bounded at depth 20 (18 with a free advance) at small sizes, and no liveness property is proved.
 - That a delete never answers no space rests on the reserve blocks. It is argued and tested at small sizes (`nospace`), not proved.
-- plm_update_trie.sv (about 880 lines) and plm_update_root.sv (about 680 lines) pass the house guide of about 600 lines of logic per module, counting declarations.
-- `BANK_ENTRIES_W` is declared in plm_core, plm_csr, plm_v4 and plm_ds.
+- plm_update_trie.sv is 789 lines (686 of code) after its plan and block logic moved into plm_update_trie_plan and plm_update_trie_blocks, still past the house guide of about 600 lines; most of the rest is declarations and the two instance port lists.
 - Every top-level testbench build waits on one C++ file. Verilator inlines every test task into the initial block of its top, which becomes a single coroutine of 70,000 lines or more that g++ takes 4 to 7 minutes to compile at -Os (about 12 minutes for each dual-stack form under load). Splitting the tests out of that initial block would let the builds compile in parallel. `v6_same_path` alone runs about 9 minutes.
-- The CI command (`.ci/run` on a clean clone: lint, elab, test, formal and the 30 mutant rows) took 26 minutes 12 seconds on an 8-core machine, less than four minutes inside the half hour aimed at. It has not been timed on two cores, where the five top-level testbench builds alone would take well over the half hour.
+- The CI command (`.ci/run` on a clean clone: lint, elab, test, formal and the 36 mutant rows) took 31 minutes 33 seconds on an 8-core machine that was also running the coverage target, past the half hour aimed at. It has not been timed on two cores, where the five top-level testbench builds alone would take well over the half hour.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
+- The mutant rows of `unit_allocator` and `unit_csr` rebuild the benches other than the first one (the plm_ds and mux forms) inside the run step, so a fault that broke only those builds would be scored as a kill rather than a build error. No drawn fault in those units changes what compiles.
 - `random` and `drain_empty` get no-space refusals in the small build, so the mutant rows that name them run on the full-size build.
 - M28, the reset value of a bank candidate flop, is waived as equivalent with its reason in `dv/mutants/waivers.tsv`.
 - Several checker assertions in the bank, expansion, segment, FIFO and register units restate the line they watch and can only catch an edit of it. The unit testbenches carry the stronger checks.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold. The documents state this; the unit bank test counts such early ends.
 - Cuckoo moves are reached at the top level only by `bank_fill`, which infers them from the fill level reached; no port shows a move. `unit_bank` counts them at the unit's ports.
 - The top-level testbenches are built with -Wno-lint -Wno-style and have not been linted with -Wall.
-- The Murphi models were not rerun after the advance change of the second review, and they model the IPv4 update protocol only; the root entry and link slot orders of plm_ds were checked by review and by `unit_root`, not by a model.
+- The Murphi model of the IPv6 root entry and link slots covers one /32 with five lengths above /64. A run with two /32s did not finish (8 M states in 25 minutes). It shows that the two documented link write orders are not needed for the answer rule: either can be reversed and the model still passes. Nothing in the project installs rumur; it comes from Debian's package.
