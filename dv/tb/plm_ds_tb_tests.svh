@@ -762,7 +762,11 @@ task automatic test_ds_load();
   foreach (commands[i]) begin
     send_command(commands[i]);
     wait_queue(4);
-    if (i % 65536 == 65535) $display("load: %0d commands sent, cycle %0d", i + 1, cycle);
+    // Flushed, so a run of hours shows its progress in the log
+    if (i % 16384 == 16383) begin
+      $display("load: %0d commands sent, cycle %0d", i + 1, cycle);
+      $fflush();
+    end
   end
   wait_commands();
   $display("MEASURE load: %0d IPv4 and %0d IPv6 routes, ok %0d, no space %0d, bank full %0d, link full %0d, %0d cycles",
