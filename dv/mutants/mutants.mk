@@ -12,11 +12,12 @@ MUTANT_ROWS := $(shell awk -F'\t' 'NR > 1 { print $$1 ":" $$8 }' $(MUTANT_TABLE)
 MUTANT_IDS := $(shell awk -F'\t' 'NR == FNR { units[$$1] = 1; next } \
   FNR > 1 && ($$2 in units) { print $$1 }' $(MUTANT_UNITS) $(MUTANT_TABLE))
 
-# The root and IPv6 probe benches have several builds, and every build holds
-# the mutated unit, so a row rebuilds all of them
+# A unit target runs several builds, and a row rebuilds every one of them
+# before the run, so that a build error is never scored as a kill
 mutant_binaries_of = $(strip \
-  $(if $(filter unit_allocator,$(1)),$(UNIT_ALLOC_DIR)/Vtb_allocator, \
-  $(if $(filter unit_csr,$(1)),$(UNIT_CSR_DIR)/Vtb_csr, \
+  $(if $(filter unit_allocator,$(1)),$(UNIT_ALLOC_DIR)/Vtb_allocator \
+    $(UNIT_ALLOC_DS_DIR)/Vtb_allocator $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux, \
+  $(if $(filter unit_csr,$(1)),$(UNIT_CSR_DIR)/Vtb_csr $(UNIT_CSR_DIR)/Vtb_csr_ds, \
   $(if $(filter unit_root,$(1)), \
     $(sort $(foreach run,$(UNIT_ROOT_RUNS),$(UNIT_ROOT_DIR)/$(UNIT_ROOT_BUILD_$(run))/Vtb_root)), \
   $(if $(filter unit_probe_v6,$(1)), \

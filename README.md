@@ -175,7 +175,6 @@ run of the current RTL. The others were measured as stated.
 - Every top-level testbench build waits on one C++ file. Verilator inlines every test task into the initial block of its top, which becomes a single coroutine of 70,000 lines or more that g++ takes 4 to 7 minutes to compile at -Os (about 12 minutes for each dual-stack form under load). Splitting the tests out of that initial block would let the builds compile in parallel. `v6_same_path` alone runs about 9 minutes.
 - The CI command (`.ci/run` on a clean clone: lint, elab, test, formal and the 36 mutant rows) took 31 minutes 33 seconds on an 8-core machine that was also running the coverage target, past the half hour aimed at. It has not been timed on two cores, where the five top-level testbench builds alone would take well over the half hour.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
-- The mutant rows of `unit_allocator` and `unit_csr` rebuild the benches other than the first one (the plm_ds and mux forms) inside the run step, so a fault that broke only those builds would be scored as a kill rather than a build error. No drawn fault in those units changes what compiles.
 - `random` and `drain_empty` get no-space refusals in the small build, so the mutant rows that name them run on the full-size build.
 - M28, the reset value of a bank candidate flop, is waived as equivalent with its reason in `dv/mutants/waivers.tsv`.
 - Several checker assertions in the bank, expansion, segment, FIFO and register units restate the line they watch and can only catch an edit of it. The unit testbenches carry the stronger checks.
