@@ -172,28 +172,92 @@ counted in advances after the acceptance cycle.
      - request accepted, sequence number given
    * - 1
      - key registered, segment read issued, bank hashes computed
-   * - 2
-     - segment data, hashes registered
-   * - 3 to 6
-     - PL1: read issued (3), data (4), bitmap masks and partial popcounts
-       (5), popcount added to the child pointer (6)
-   * - 6 to 9
-     - banks /29 to /32: read issued (6), data (7), compare (8), select (9)
-   * - 7 to 10
-     - PL2: read issued (7), data (8), masks (9), result word and lane (10)
-   * - 10 to 13
-     - banks /25 to /28: read issued (10), data (11), compare (12), select (13)
-   * - 11 to 13
-     - result read issued (11), data (12), lane select (13)
-   * - 14
+   * - 3
+     - segment candidate and root pointer in the segment group registers,
+       PL1 read issued from them
+   * - 3 to 7
+     - PL1: read issued (3), request at its row groups (4), node in the
+       group registers (6), bitmap masks and partial popcounts (6),
+       popcount added to the child pointer (7)
+   * - 7 to 11
+     - banks /29 to /32: read issued (7), buckets (9), compare (9),
+       select (10), hit (11)
+   * - 8 to 12
+     - PL2: read issued (8), node (11), masks (11), result word and lane (12)
+   * - 12 to 16
+     - banks /25 to /28: read issued (12), buckets (14), compare (14),
+       select (15), hit (16)
+   * - 13 to 16
+     - result read issued (13), word (16), lane select (16)
+   * - 17
      - longest of the segment, trie and bank candidates
-   * - 15
+   * - 18
      - pushed into the output buffer
 
-A RAM read is issued from a flop in its stage and its data is used one stage
-later. The RAM wrapper keeps the data in a hold register, because a frozen
-cycle can fall between the read and its use. The update slot of a RAM read in
-stage s falls in the advancing cycles with slot phase (s + 3) mod 4.
+Every RAM read is issued in a stage and returns its word in a register a
+fixed number of stages later (the RAM's latency, see below). A unit uses the
+word straight from the RAM's registers and keeps no copy of its own. The
+update slot of a RAM whose read is issued in stage s falls in the advancing
+cycles with slot phase (s + 3) mod 4, and its read data returns to the update
+side as many advances after the slot as the RAM's latency.
+
+RAM read pipeline
+~~~~~~~~~~~~~~~~~
+
+A tiled RAM is a column of rows of fakeram7_2048x39 macros (2,048 words per
+row, as many macros side by side as the width needs). The rows are split into
+groups of at most 16. Each group has its own request register (enable,
+write, address and write data) and its own output register, which takes the
+group's word through a one-hot AND-OR select of its rows. The final select
+ORs the group output registers, each gated by a registered group hit. So no
+register drives more than one group of macros, and no path runs from a macro
+output across the array into the consumer's logic. The latency of a RAM is
+the number of advances from the stage where its read is issued to the stage
+where the word sits in the output registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency
+     - Structure
+     - Used for
+   * - 1
+     - flops, or macros with a hold register; the word is valid in the
+       stage after the issue and the consumer registers it
+     - RAMs of 4,096 bits or less, and the private RAMs of the update side
+   * - 2
+     - the consumer's issue flop drives every row directly; output register
+       per group
+     - banks, the root hash and the link banks, the plm_v4 segment RAMs
+       (32 rows), PL3, PL4 and QL1 to QL3 in plm_ds
+   * - 3
+     - one request register per group, loaded from the issue stage, so the
+       issue stage may hold combinational logic; output register per group
+     - every RAM above 32 rows, and PL1, whose address comes straight from
+       the segment word
+
+The latency of each RAM is a constant in plm_pkg, set from the row count of
+the full-size build, so a testbench at reduced depth runs the product's
+schedule. plm_ram refuses at elaboration a latency below the one its size
+needs.
+
+A read is issued at an advance edge and reaches the macros one advance later
+through the request registers when the latency is 3. The macro output is
+valid only in the cycle after the access, and the output register loads only
+at an advance edge. To keep a single copy of the word, each group also holds
+the address of the read that is waiting for the output register. In a
+cycle without advance, the macros read that address again, so the macro
+output always belongs to the read that the next advance moves into the output
+register. Writes are never repeated. A frozen cycle changes no RAM word,
+because the update side writes only at an advance edge, so the repeated read
+returns the word of the first access. Each group keeps its row hit for the
+output select, and each RAM keeps its group hit for the final select, in
+flops that step with the same advance.
+
+A slot access goes down the same request registers as the lookups, so a RAM
+sees its reads and writes in the order of the pipeline. A lookup read that
+passes the issue stage after the publish write of a command sees the new
+word, and one that passes it before sees the old word, as before.
 
 The trie candidate is the deepest internal match over PL1 and PL2, so one
 result read is enough. The bank candidates are exact matches, so the longest
@@ -210,6 +274,15 @@ ready in the cycle before, so a refused response is the only thing that
 freezes it. Everything steps with this registered advance signal: the front
 end, every stage, the slot phase counter, the update engine and the allocator.
 
+The output-ready term is computed once, next to the output buffer, and
+loaded into a separate advance register in every unit (and into a second one
+for each RAM of more than one row group). The slot phase counter is copied
+the same way, each copy stepping with its own advance register. All copies
+load from the same term and reset to the same value, so they agree in every
+cycle, which a bound checker asserts. No advance or phase register then
+drives more than one unit, and the output-ready term is a single net with
+one load per copy.
+
 Each advance pushes one entry into a two-entry output buffer, bubbles
 included, and each cycle with the output ready pops one. A bubble at the head
 therefore leaves even while ``resp_ready`` is low. Without that, a sink that
@@ -221,7 +294,7 @@ The buffer is reset holding two bubbles with the advance low. The pop of one
 cycle is the advance of the next, so the occupancy is always two minus the
 advance. The buffer never overflows and never runs empty, and ``resp_valid``
 comes straight from the head register, never from ``resp_ready``. Latency is
-counted in cycles with the output ready, and every response leaves exactly 16
+counted in cycles with the output ready, and every response leaves exactly 19
 such cycles after its acceptance cycle.
 
 Update path
@@ -571,36 +644,41 @@ compare stage, where each link bank masks it to its own length again. The probe 
 
    * - Stage
      - Work in plm_ds
-   * - 1 to 2
+   * - 1
      - key registered, segment read, hashes of the IPv4 banks, the IPv6
        banks, the root hash and the first 64 bits of the link keys
-   * - 2 to 5
-     - root hash probe
-   * - 3, 7, 11, 15
-     - PL1 to PL4 read issued (each level takes four stages)
+   * - 2 to 6
+     - root hash probe, root entry in stage 6
+   * - 4, 9, 14, 18
+     - PL1 to PL4 read issued (latency 3, 3, 2, 2)
    * - 6, 10, 14, 18
-     - QL1 to QL4 read issued
-   * - 6 to 10
-     - link keys and hashes (6), link bank probes (7 to 10)
-   * - 6 to 13
-     - IPv4 long banks, as in plm_v4
-   * - 9, 13, 17, 21
+     - QL1 to QL4 read issued (latency 2, 2, 2, 3)
+   * - 6 to 11
+     - link keys and hashes (6), link bank probes (7 to 11)
+   * - 8 to 17
+     - IPv4 long banks, issued four stages after PL1 and PL2 (8 and 13)
+   * - 9, 13, 17, 22
      - IPv6 banks issued, four lengths after each QL level (/61 to /64 after
        QL1, /49 to /52 after QL4)
-   * - 22 to 24
-     - result read of the deepest match over both parts, lane select
-   * - 25
+   * - 23 to 26
+     - result read of the deepest match over both parts (latency 3), lane
+       select
+   * - 27
      - longest of the segment, trie, IPv4 bank, IPv6 bank and link
        candidates
-   * - 26
+   * - 28
      - pushed into the output buffer
+
+The segment RAMs of plm_ds have 64 rows, so their latency is 3 and PL1 is
+issued in stage 4. A trie level takes its RAM's latency plus two stages, one
+for the masks and one for the add.
 
 A match in part two is always longer than one in part one, so the trie
 candidate is the part-two match when there is one and the part-one match
 otherwise, and one result read serves both. IPv4 lookups take the same
-stages and leave at the same depth, 27 cycles after acceptance with the
+stages and leave at the same depth, 29 cycles after acceptance with the
 response ready held high. Every earlier candidate waits in registers for
-stage 25.
+stage 27.
 
 IPv6 updates
 ~~~~~~~~~~~~
