@@ -228,13 +228,13 @@ where the word sits in the output registers.
    * - 2
      - the consumer's issue flop drives every row directly; output register
        per group
-     - banks, the root hash and the link banks, the plm_v4 segment RAMs
-       (32 rows), PL3, PL4 and QL1 to QL3 in plm_ds
+     - banks, the root hash and the link banks, the segment RAMs (32 rows in
+       plm_v4, 64 in plm_ds), PL3, PL4 and QL1 to QL4 in plm_ds
    * - 3
      - one request register per group, loaded from the issue stage, so the
        issue stage may hold combinational logic; output register per group
-     - every RAM above 32 rows, and PL1, whose address comes straight from
-       the segment word
+     - every RAM above 64 rows (PL2 and the result RAM), and PL1, whose
+       address comes straight from the segment word
 
 The latency of each RAM is a constant in plm_pkg, set from the row count of
 the full-size build, so a testbench at reduced depth runs the product's
@@ -649,36 +649,35 @@ compare stage, where each link bank masks it to its own length again. The probe 
        banks, the root hash and the first 64 bits of the link keys
    * - 2 to 6
      - root hash probe, root entry in stage 6
-   * - 4, 9, 14, 18
+   * - 3, 8, 13, 17
      - PL1 to PL4 read issued (latency 3, 3, 2, 2)
    * - 6, 10, 14, 18
-     - QL1 to QL4 read issued (latency 2, 2, 2, 3)
+     - QL1 to QL4 read issued (latency 2)
    * - 6 to 11
      - link keys and hashes (6), link bank probes (7 to 11)
-   * - 8 to 17
-     - IPv4 long banks, issued four stages after PL1 and PL2 (8 and 13)
-   * - 9, 13, 17, 22
+   * - 7 to 16
+     - IPv4 long banks, as in plm_v4
+   * - 9, 13, 17, 21
      - IPv6 banks issued, four lengths after each QL level (/61 to /64 after
        QL1, /49 to /52 after QL4)
-   * - 23 to 26
+   * - 22 to 25
      - result read of the deepest match over both parts (latency 3), lane
        select
-   * - 27
+   * - 26
      - longest of the segment, trie, IPv4 bank, IPv6 bank and link
        candidates
-   * - 28
+   * - 27
      - pushed into the output buffer
 
-The segment RAMs of plm_ds have 64 rows, so their latency is 3 and PL1 is
-issued in stage 4. A trie level takes its RAM's latency plus two stages, one
-for the masks and one for the add.
+A trie level takes its RAM's latency plus two stages, one for the masks and
+one for the add.
 
 A match in part two is always longer than one in part one, so the trie
 candidate is the part-two match when there is one and the part-one match
 otherwise, and one result read serves both. IPv4 lookups take the same
-stages and leave at the same depth, 29 cycles after acceptance with the
+stages and leave at the same depth, 28 cycles after acceptance with the
 response ready held high. Every earlier candidate waits in registers for
-stage 27.
+stage 26.
 
 IPv6 updates
 ~~~~~~~~~~~~

@@ -481,6 +481,8 @@ module plm_allocator_pool
         .WIDTH(STATE_W)
     ) u_state_ram (
         .clk  (clk),
+        .rst_n  (rst_n),
+        .advance(advance),
         .en   (state_en),
         .write(state_write),
         .addr (state_addr),

@@ -117,6 +117,8 @@ module plm_hash_bank
         .WIDTH(BUCKET_W)
     ) u_ram (
         .clk  (clk),
+        .rst_n  (rst_n),
+        .advance(pipe.advance),
         .en   (ram_en[sub]),
         .write(ram_write[sub]),
         .addr (ram_addr[sub]),

@@ -281,7 +281,7 @@ package plm_pkg;
   typedef logic [H3_ROWS-1:0][BANK_IDX_MAX_W-1:0] h3_table_t;
 
   function automatic h3_table_t h3_build();
-    h3_table_t  table_out;
+    h3_table_t table_out;
     logic [31:0] state;
     state = 32'h9e37_79b9;
     for (int unsigned row = 0; row < H3_ROWS; row++) begin
@@ -309,8 +309,7 @@ package plm_pkg;
   // Hash of an entry key of any group, given in the low bits of a link-wide
   // key. Key bits beyond the prefix length must be zero.
   function automatic logic [BANK_IDX_MAX_W-1:0] bank_hash(int unsigned group, int unsigned bank,
-                                                          int unsigned sub,
-                                                          int unsigned key_bits,
+                                                          int unsigned sub, int unsigned key_bits,
                                                           logic [LINK_KEY_W-1:0] key);
     logic [BANK_IDX_MAX_W-1:0] hash;
     hash = '0;
@@ -328,8 +327,7 @@ package plm_pkg;
   endfunction
 
   // Key bits beyond the bank length must be zero on entry
-  function automatic logic [BANK_IDX_MAX_W-1:0] v4_bank_hash(int unsigned bank,
-                                                             int unsigned sub,
+  function automatic logic [BANK_IDX_MAX_W-1:0] v4_bank_hash(int unsigned bank, int unsigned sub,
                                                              logic [V4_KEY_W-1:0] key);
     logic [BANK_IDX_MAX_W-1:0] hash;
     hash = '0;
@@ -413,36 +411,77 @@ package plm_pkg;
     logic [LEN_W-1:0] len;
   } response_t;
 
-  // plm_v4 schedule, in advances after the acceptance cycle. A RAM read is
-  // issued in its stage and its data is consumed one stage later.
+  // RAM latency, in advances from the issue stage to the stage where the word
+  // sits in the RAM's output registers. Tiled RAMs above RAM_DIRECT_ROWS rows
+  // register their request per row group and take 3, and PL1 takes 3 because
+  // its address comes straight from the segment word. Every other lookup RAM
+  // takes 2, so that its word is held once. The values follow the full-size
+  // depths, so a reduced build keeps the product schedule.
+  localparam int unsigned RAM_MACRO_DEPTH = 2048;
+  localparam int unsigned RAM_MACRO_WIDTH = 39;
+  localparam int unsigned RAM_FLOP_BITS = 4096;
+  localparam int unsigned RAM_GROUP_ROWS = 16;  // a power of two
+  localparam int unsigned RAM_DIRECT_ROWS = 64;
+
+  function automatic int unsigned ram_rows(int unsigned depth);
+    return (depth + RAM_MACRO_DEPTH - 1) / RAM_MACRO_DEPTH;
+  endfunction
+
+  function automatic bit ram_tiled(int unsigned depth, int unsigned width);
+    return depth * width > RAM_FLOP_BITS;
+  endfunction
+
+  // Lowest latency a RAM of this size may be built with. Above
+  // RAM_DIRECT_ROWS rows the request must be registered per row group.
+  function automatic int unsigned ram_min_latency(int unsigned depth, int unsigned width);
+    return (ram_tiled(depth, width) && ram_rows(depth) > RAM_DIRECT_ROWS) ? 3 : 1;
+  endfunction
+
+  localparam int unsigned LAT_BANK = 2;
+  localparam int unsigned LAT_SEG = 2;
+  localparam int unsigned LAT_PL1 = 3;
+  localparam int unsigned LAT_PL2 = 3;
+  localparam int unsigned LAT_PL3 = 2;
+  localparam int unsigned LAT_PL4 = 2;
+  localparam int unsigned LAT_QL = 2;
+  localparam int unsigned LAT_RESULT = 3;
+
+  // A trie level takes its RAM latency, a mask stage and an add stage
+  localparam int unsigned LEVEL_EXTRA = 2;
+
+  // A bank's hit is valid four stages after its issue
+  localparam int unsigned BANK_STAGES = LAT_BANK + 2;
+
+  // plm_v4 schedule, in advances after the acceptance cycle
   localparam int unsigned ST_SEG_ISSUE = 1;
-  localparam int unsigned ST_PL1_ISSUE = 3;
-  localparam int unsigned ST_PL2_ISSUE = 7;
-  localparam int unsigned ST_BANK_HI_ISSUE = 6;
-  localparam int unsigned ST_BANK_LO_ISSUE = 10;
-  localparam int unsigned ST_RESULT_ISSUE = 11;
-  localparam int unsigned ST_RESOLVE = 14;
-  localparam int unsigned ST_PUSH = 15;
+  localparam int unsigned ST_PL1_ISSUE = ST_SEG_ISSUE + LAT_SEG;
+  localparam int unsigned ST_PL2_ISSUE = ST_PL1_ISSUE + LAT_PL1 + LEVEL_EXTRA;
+  localparam int unsigned ST_BANK_HI_ISSUE = ST_PL1_ISSUE + LAT_PL1 + 1;
+  localparam int unsigned ST_BANK_LO_ISSUE = ST_PL2_ISSUE + LAT_PL2 + 1;
+  localparam int unsigned ST_RESULT_ISSUE = ST_PL2_ISSUE + LAT_PL2 + LEVEL_EXTRA;
+  localparam int unsigned ST_RESOLVE = ST_RESULT_ISSUE + LAT_RESULT + 1;
+  localparam int unsigned ST_PUSH = ST_RESOLVE + 1;
 
   // plm_ds schedule. Part one runs PL1 to PL4 and part two QL1 to QL4 from the
   // root entry, in parallel. Each IPv6 bank group issues when the hash bits of
   // its QL level are ready. IPv4 lookups take the same stages, so both
   // families leave at the same depth.
   localparam int unsigned DS_ST_ROOT_ISSUE = 2;
-  localparam int unsigned DS_ST_PL3_ISSUE = 11;
-  localparam int unsigned DS_ST_PL4_ISSUE = 15;
-  localparam int unsigned DS_ST_QL1_ISSUE = 6;
-  localparam int unsigned DS_ST_QL2_ISSUE = 10;
-  localparam int unsigned DS_ST_QL3_ISSUE = 14;
-  localparam int unsigned DS_ST_QL4_ISSUE = 18;
-  localparam int unsigned DS_ST_LINK_ISSUE = 7;
-  localparam int unsigned DS_ST_RESULT_ISSUE = 22;
-  localparam int unsigned DS_ST_RESOLVE = 25;
-  localparam int unsigned DS_ST_PUSH = 26;
+  localparam int unsigned DS_ST_PL3_ISSUE = ST_PL2_ISSUE + LAT_PL2 + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_PL4_ISSUE = DS_ST_PL3_ISSUE + LAT_PL3 + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL1_ISSUE = DS_ST_ROOT_ISSUE + BANK_STAGES;
+  localparam int unsigned DS_ST_QL2_ISSUE = DS_ST_QL1_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL3_ISSUE = DS_ST_QL2_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL4_ISSUE = DS_ST_QL3_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_LINK_ISSUE = DS_ST_QL1_ISSUE + 1;
+  localparam int unsigned DS_ST_RESULT_ISSUE = DS_ST_QL4_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_RESOLVE = DS_ST_RESULT_ISSUE + LAT_RESULT + 1;
+  localparam int unsigned DS_ST_PUSH = DS_ST_RESOLVE + 1;
 
-  // IPv6 bank b hangs off level QL(4 - b / 4) and issues three stages after it
+  // IPv6 bank b hangs off level QL(4 - b / 4) and issues once that level's
+  // hash bits are registered
   function automatic int unsigned ds_v6_bank_issue(int unsigned bank);
-    return DS_ST_QL4_ISSUE + 3 - 4 * (bank / 4);
+    return DS_ST_QL4_ISSUE + LAT_QL + 1 - (LAT_QL + LEVEL_EXTRA) * (bank / 4);
   endfunction
 
   function automatic int unsigned st_result_issue(bit dual_stack);

@@ -61,6 +61,8 @@ module plm_segment
       .WIDTH(SEG_PREFIX_W)
   ) u_prefix_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (prefix_en),
       .write(prefix_write),
       .addr (prefix_addr),
@@ -78,6 +80,8 @@ module plm_segment
       .WIDTH(SEG_ROOT_W)
   ) u_root_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (root_en),
       .write(root_write),
       .addr (root_addr),

@@ -41,11 +41,11 @@ module plm_trie_level_ram
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic              slot;
-  logic              en;
-  logic [ADDR_W-1:0] addr;
-  node_t             node;
-  logic              slot_read;
+  logic               slot;
+  logic               en;
+  logic  [ADDR_W-1:0] addr;
+  node_t              node;
+  logic               slot_read;
 
   // Node RAM
   assign slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ISSUE));
@@ -57,6 +57,8 @@ module plm_trie_level_ram
       .WIDTH(NODE_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (en),
       .write(slot && port.write),
       .addr (addr),

@@ -42,63 +42,63 @@ module plm_trie_walker
   localparam int unsigned RESULT_SELECT = RESULT_ISSUE + 2;
 
   // Key nibbles below the segment
-  logic  [       PATH_W-1:0] path_key         [            2:3];
-  logic                      lookup_valid     [            2:3];
-  logic  [       STRIDE-1:0] pl2_nibble       [            4:7];
+  logic [       PATH_W-1:0] path_key         [                      2:3];
+  logic                     lookup_valid     [                      2:3];
+  logic [       STRIDE-1:0] pl2_nibble       [                      4:7];
 
   // PL1 level
-  logic                      pl1_read;
-  logic  [       STRIDE-1:0] pl1_path_hash;
-  logic                      pl1_child_read;
-  logic  [  CHILD_PTR_W-1:0] pl1_child_addr;
-  logic                      pl1_match_hit;
-  logic  [        LEN_W-1:0] pl1_match_len;
-  logic  [    RES_PTR_W-1:0] pl1_match_addr;
-  logic  [RESULT_LANE_W-1:0] pl1_match_lane;
+  logic                     pl1_read;
+  logic [       STRIDE-1:0] pl1_path_hash;
+  logic                     pl1_child_read;
+  logic [  CHILD_PTR_W-1:0] pl1_child_addr;
+  logic                     pl1_match_hit;
+  logic [        LEN_W-1:0] pl1_match_len;
+  logic [    RES_PTR_W-1:0] pl1_match_addr;
+  logic [RESULT_LANE_W-1:0] pl1_match_lane;
 
   // PL2 level
-  logic  [       STRIDE-1:0] pl2_path_hash;
-  logic                      pl2_match_hit;
-  logic  [        LEN_W-1:0] pl2_match_len;
-  logic  [    RES_PTR_W-1:0] pl2_match_addr;
-  logic  [RESULT_LANE_W-1:0] pl2_match_lane;
+  logic [       STRIDE-1:0] pl2_path_hash;
+  logic                     pl2_match_hit;
+  logic [        LEN_W-1:0] pl2_match_len;
+  logic [    RES_PTR_W-1:0] pl2_match_addr;
+  logic [RESULT_LANE_W-1:0] pl2_match_lane;
 
   // Deepest match of the walk
-  logic                      match_hit;
-  logic  [        LEN_W-1:0] match_len;
-  logic  [RESULT_LANE_W-1:0] match_lane;
+  logic                     match_hit;
+  logic [        LEN_W-1:0] match_len;
+  logic [RESULT_LANE_W-1:0] match_lane;
 
   // verilator lint_off UNUSEDSIGNAL
   // Result pointers are sized for the largest build, so the bits above the
   // RAM address are zero here. In plm_v4 PL2 is the last level, so its child
   // read and address lead nowhere and only the checker looks at them.
-  logic  [    RES_PTR_W-1:0] match_addr;
-  logic  [    CHILD_PTR_W:0] pl2_child;
+  logic [    RES_PTR_W-1:0] match_addr;
+  logic [    CHILD_PTR_W:0] pl2_child;
   // verilator lint_on UNUSEDSIGNAL
 
   // PL3 and PL4 reads, plm_ds only
-  logic                      pl3_read;
-  logic                      pl3_child_read;
+  logic                     pl3_read;
+  logic                     pl3_child_read;
 
   // verilator lint_off UNUSEDSIGNAL
   // IPv6 part-one nodes never carry hash bits and PL4 nodes have no children,
   // so these level outputs are only looked at by the checker.
-  logic  [       STRIDE-1:0] pl3_path_hash;
-  logic  [       STRIDE-1:0] pl4_path_hash;
-  logic  [    CHILD_PTR_W:0] pl4_child;
+  logic [       STRIDE-1:0] pl3_path_hash;
+  logic [       STRIDE-1:0] pl4_path_hash;
+  logic [    CHILD_PTR_W:0] pl4_child;
   // verilator lint_on UNUSEDSIGNAL
 
   // Result read and entry select
-  logic                      result_slot;
-  logic                      result_en;
-  logic  [RESULT_ADDR_W-1:0] result_addr;
-  logic  [     RESULT_W-1:0] result_data;
-  logic                      result_slot_read;
-  logic                      select_hit       [RESULT_DATA:RESULT_SELECT];
-  logic  [        LEN_W-1:0] select_len       [RESULT_DATA:RESULT_SELECT];
-  logic  [RESULT_LANE_W-1:0] select_lane      [RESULT_DATA:RESULT_SELECT];
-  logic  [     RESULT_W-1:0] select_word;
-  logic  [         NH_W-1:0] select_nh;
+  logic                     result_slot;
+  logic                     result_en;
+  logic [RESULT_ADDR_W-1:0] result_addr;
+  logic [     RESULT_W-1:0] result_data;
+  logic                     result_slot_read;
+  logic                     select_hit       [RESULT_DATA:RESULT_SELECT];
+  logic [        LEN_W-1:0] select_len       [RESULT_DATA:RESULT_SELECT];
+  logic [RESULT_LANE_W-1:0] select_lane      [RESULT_DATA:RESULT_SELECT];
+  logic [     RESULT_W-1:0] select_word;
+  logic [         NH_W-1:0] select_nh;
 
   // Lookup record
   always_ff @(posedge clk) begin
@@ -187,17 +187,17 @@ module plm_trie_walker
     } match_t;
 
     // IPv6 flag and the PL3 and PL4 nibbles
-    logic                      v6                [2:DS_ST_PL3_ISSUE];
-    logic  [       PATH_W-1:0] deep_key          [2:DS_ST_PL3_ISSUE];
-    logic  [       STRIDE-1:0] pl4_nibble        [DS_ST_PL3_ISSUE+1:DS_ST_PL4_ISSUE];
+    logic                       v6             [                2:DS_ST_PL3_ISSUE];
+    logic   [       PATH_W-1:0] deep_key       [                2:DS_ST_PL3_ISSUE];
+    logic   [       STRIDE-1:0] pl4_nibble     [DS_ST_PL3_ISSUE+1:DS_ST_PL4_ISSUE];
 
     // PL3 and PL4 levels
-    logic                      pl3_match_hit;
-    logic  [        LEN_W-1:0] pl3_match_len;
-    logic  [    RES_PTR_W-1:0] pl3_match_addr;
-    logic  [RESULT_LANE_W-1:0] pl3_match_lane;
-    logic  [  CHILD_PTR_W-1:0] pl3_child_addr;
-    match_t                    part1             [PL4_MATCH:DS_ST_RESULT_ISSUE];
+    logic                       pl3_match_hit;
+    logic   [        LEN_W-1:0] pl3_match_len;
+    logic   [    RES_PTR_W-1:0] pl3_match_addr;
+    logic   [RESULT_LANE_W-1:0] pl3_match_lane;
+    logic   [  CHILD_PTR_W-1:0] pl3_child_addr;
+    match_t                     part1          [     PL4_MATCH:DS_ST_RESULT_ISSUE];
 
     // Lookup family and deep nibbles
     always_ff @(posedge clk) begin
@@ -316,11 +316,11 @@ module plm_trie_walker
     end
 
     // plm_v4 has no PL3, PL4 or part two
-    assign pl3_read       = 1'b0;
-    assign pl3_child_read = 1'b0;
-    assign pl3_path_hash  = '0;
-    assign pl4_path_hash  = '0;
-    assign pl4_child      = '0;
+    assign pl3_read        = 1'b0;
+    assign pl3_child_read  = 1'b0;
+    assign pl3_path_hash   = '0;
+    assign pl4_path_hash   = '0;
+    assign pl4_child       = '0;
     assign pl3_port.slot   = 1'b0;
     assign pl3_port.rvalid = 1'b0;
     assign pl3_port.rdata  = '0;
@@ -340,7 +340,7 @@ module plm_trie_walker
 
   // Result RAM
   assign result_slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(RESULT_ISSUE));
-  assign result_en = result_slot ? result_port.req : pipe.advance && match_hit;
+  assign result_en   = result_slot ? result_port.req : pipe.advance && match_hit;
   assign result_addr = result_slot ? result_port.addr : match_addr[RESULT_ADDR_W-1:0];
 
   plm_ram #(
@@ -348,6 +348,8 @@ module plm_trie_walker
       .WIDTH(RESULT_W)
   ) u_result_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (result_en),
       .write(result_slot && result_port.write),
       .addr (result_addr),
@@ -360,9 +362,9 @@ module plm_trie_walker
     else if (pipe.advance) result_slot_read <= result_slot && result_port.req && !result_port.write;
   end
 
-  assign result_port.slot   = result_slot;
+  assign result_port.slot = result_slot;
   assign result_port.rvalid = pipe.advance && result_slot_read;
-  assign result_port.rdata  = result_data;
+  assign result_port.rdata = result_data;
 
   // Lane select and candidate
   assign select_nh = result_lane(select_word, select_lane[RESULT_SELECT]);

@@ -306,10 +306,10 @@ module plm_update_expand
   end
 
   // Private stored lengths, four entries per word
-  logic                        len_en;
-  logic                        len_write;
-  logic      [ LEN_ADDR_W-1:0] len_addr;
-  len_word_t                   len_wdata;
+  logic                       len_en;
+  logic                       len_write;
+  logic      [LEN_ADDR_W-1:0] len_addr;
+  len_word_t                  len_wdata;
 
   always_comb begin
     len_en = 1'b0;
@@ -345,6 +345,8 @@ module plm_update_expand
       .WIDTH($bits(len_word_t))
   ) u_len_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (len_en && pipe.advance),
       .write(len_write),
       .addr (len_addr),
@@ -408,6 +410,8 @@ module plm_update_expand
         .WIDTH($bits(short_entry_t))
     ) u_ram (
         .clk  (clk),
+        .rst_n  (rst_n),
+        .advance(pipe.advance),
         .en   (en && pipe.advance),
         .write(write),
         .addr (addr),

@@ -252,6 +252,8 @@ module plm_update_root
       .WIDTH(COUNT_WORD_W)
   ) u_count_ram (
       .clk  (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
       .en   (count_en_q),
       .write(count_write_q),
       .addr (count_addr_q),
