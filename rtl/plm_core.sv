@@ -4,7 +4,8 @@
 // the hash probes each own their RAMs and hand their candidates to the
 // resolver. With DUAL_STACK set the IPv6 stages, the root hash and link banks
 // and the extra node RAMs are added, and every shared unit runs the plm_ds
-// schedule. Update writers share each node and result RAM slot port through
+// schedule. Every unit steps with its own copy of the advance and slot phase
+// registers. Update writers share each node and result RAM slot port through
 // plm_mem_mux, the engine first and the allocator last.
 module plm_core
   import plm_pkg::*;
@@ -70,8 +71,26 @@ module plm_core
     $error("plm_core: bank_entries is too narrow for BANK_BUCKETS");
   end
 
+  // Pipe copies, one per unit besides the front end
+  localparam int unsigned COPY_SEGMENT = 0;
+  localparam int unsigned COPY_WALKER = 1;
+  localparam int unsigned COPY_PROBE = 2;
+  localparam int unsigned COPY_RESOLVER = 3;
+  localparam int unsigned COPY_ENGINE = 4;
+  localparam int unsigned COPY_EXPAND = 5;
+  localparam int unsigned COPY_BANK = 6;
+  localparam int unsigned COPY_ALLOCATOR = 7;
+  localparam int unsigned COPY_PART2 = 8;
+  localparam int unsigned COPY_PROBE_V6 = 9;
+  localparam int unsigned COPY_ROOT = 10;
+  localparam int unsigned COPY_BANK_V6 = 11;
+  localparam int unsigned COPY_BANK_ROOT = 12;
+  localparam int unsigned COPY_BANK_LINK = 13;
+  localparam int unsigned COPIES = DUAL_STACK ? 14 : 8;
+
   // Pipeline control and records
-  plm_pipe_if pipe ();
+  plm_pipe_if frontend_pipe ();
+  plm_pipe_if unit_pipe[COPIES] ();
   plm_lookup_if lookup ();
   plm_cand_if seg_cand ();
   plm_cand_if trie_cand ();
@@ -127,6 +146,47 @@ module plm_core
   logic bank_sweep_busy;
   logic [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
 
+  // Single sources of the shared counts
+  logic [SEQ_W-1:0] accept_count;
+  logic [SEQ_W-1:0] retire_count;
+
+  // Every copy side by side for the bound copy checker. Nothing in the design
+  // reads them, hence the lint waiver.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [COPIES-1:0] copy_advance;
+  logic [COPIES-1:0][1:0] copy_phase;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Pipeline control
+  assign accept_count = frontend_pipe.accept_count;
+  assign retire_count = unit_pipe[COPY_RESOLVER].retire_count;
+  assign init_busy = unit_pipe[COPY_ENGINE].init_busy;
+
+  assign frontend_pipe.init_busy = init_busy;
+  assign frontend_pipe.retire_count = retire_count;
+
+  for (genvar i = 0; i < COPIES; i++) begin : g_pipe
+    plm_pipe_copy u_pipe_copy (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .output_ready(frontend_pipe.output_ready),
+        .pipe        (unit_pipe[i])
+    );
+
+    assign unit_pipe[i].accept_count = accept_count;
+
+    if (i != COPY_RESOLVER) begin : g_retire
+      assign unit_pipe[i].retire_count = retire_count;
+    end
+
+    if (i != COPY_ENGINE) begin : g_init
+      assign unit_pipe[i].init_busy = init_busy;
+    end
+
+    assign copy_advance[i] = unit_pipe[i].advance;
+    assign copy_phase[i]   = unit_pipe[i].phase;
+  end
+
   // Lookup pipeline
   plm_frontend u_frontend (
       .clk       (clk),
@@ -138,7 +198,7 @@ module plm_core
       .req_tag   (req_tag),
       .resp_valid(resp_valid),
       .resp_ready(resp_ready),
-      .pipe      (pipe),
+      .pipe      (frontend_pipe),
       .lookup    (lookup)
   );
 
@@ -147,7 +207,7 @@ module plm_core
   ) u_segment (
       .clk        (clk),
       .rst_n      (rst_n),
-      .pipe       (pipe),
+      .pipe       (unit_pipe[COPY_SEGMENT]),
       .lookup     (lookup),
       .prefix_port(prefix_mem),
       .root_port  (root_mem),
@@ -165,7 +225,7 @@ module plm_core
   ) u_trie_walker (
       .clk        (clk),
       .rst_n      (rst_n),
-      .pipe       (pipe),
+      .pipe       (unit_pipe[COPY_WALKER]),
       .lookup     (lookup),
       .root       (seg_root),
       .pl1_port   (pl1_mem),
@@ -184,7 +244,7 @@ module plm_core
   ) u_hash_probe (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pipe     (pipe),
+      .pipe     (unit_pipe[COPY_PROBE]),
       .lookup   (lookup),
       .gate     (gate),
       .bank_port(bank_mem),
@@ -197,7 +257,7 @@ module plm_core
   ) u_resolver (
       .clk       (clk),
       .rst_n     (rst_n),
-      .pipe      (pipe),
+      .pipe      (unit_pipe[COPY_RESOLVER]),
       .lookup    (lookup),
       .seg_cand  (seg_cand),
       .trie_cand (trie_cand),
@@ -226,7 +286,7 @@ module plm_core
   ) u_update_engine (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pipe            (pipe),
+      .pipe            (unit_pipe[COPY_ENGINE]),
       .cmd_valid       (cmd_valid),
       .cmd_ready       (cmd_ready),
       .cmd             (cmd),
@@ -258,7 +318,7 @@ module plm_core
   ) u_update_expand (
       .clk        (clk),
       .rst_n      (rst_n),
-      .pipe       (pipe),
+      .pipe       (unit_pipe[COPY_EXPAND]),
       .op         (short_op),
       .prefix_port(prefix_mem),
       .sweep_busy (short_sweep_busy)
@@ -273,7 +333,7 @@ module plm_core
   ) u_update_bank (
       .clk         (clk),
       .rst_n       (rst_n),
-      .pipe        (pipe),
+      .pipe        (unit_pipe[COPY_BANK]),
       .op          (bank_op),
       .bank_port   (bank_mem),
       .stash       (stash),
@@ -296,7 +356,7 @@ module plm_core
   ) u_allocator (
       .clk        (clk),
       .rst_n      (rst_n),
-      .pipe       (pipe),
+      .pipe       (unit_pipe[COPY_ALLOCATOR]),
       .alloc      (pool_alloc),
       .pl1_port   (pl1_alloc),
       .pl2_port   (pl2_alloc),
@@ -390,7 +450,7 @@ module plm_core
     ) u_trie_part2 (
         .clk     (clk),
         .rst_n   (rst_n),
-        .pipe    (pipe),
+        .pipe    (unit_pipe[COPY_PART2]),
         .lookup  (lookup),
         .root    (part2_root),
         .ql1_port(ql1_mem),
@@ -408,7 +468,7 @@ module plm_core
     ) u_hash_probe_v6 (
         .clk         (clk),
         .rst_n       (rst_n),
-        .pipe        (pipe),
+        .pipe        (unit_pipe[COPY_PROBE_V6]),
         .lookup      (lookup),
         .gate        (v6_gate),
         .part2       (part2_root),
@@ -428,7 +488,7 @@ module plm_core
     ) u_update_root (
         .clk          (clk),
         .rst_n        (rst_n),
-        .pipe         (pipe),
+        .pipe         (unit_pipe[COPY_ROOT]),
         .fence_reached(fence_reached),
         .op           (root_op),
         .root_bank_op (root_bank_op),
@@ -446,7 +506,7 @@ module plm_core
     ) u_update_bank_v6 (
         .clk         (clk),
         .rst_n       (rst_n),
-        .pipe        (pipe),
+        .pipe        (unit_pipe[COPY_BANK_V6]),
         .op          (v6_bank_op),
         .bank_port   (v6_bank_mem),
         .stash       (v6_stash),
@@ -463,7 +523,7 @@ module plm_core
     ) u_update_bank_root (
         .clk         (clk),
         .rst_n       (rst_n),
-        .pipe        (pipe),
+        .pipe        (unit_pipe[COPY_BANK_ROOT]),
         .op          (root_bank_op),
         .bank_port   (root_bank_mem),
         .stash       (root_stash),
@@ -480,7 +540,7 @@ module plm_core
     ) u_update_bank_link (
         .clk         (clk),
         .rst_n       (rst_n),
-        .pipe        (pipe),
+        .pipe        (unit_pipe[COPY_BANK_LINK]),
         .op          (link_bank_op),
         .bank_port   (link_bank_mem),
         .stash       (link_stash),
@@ -690,8 +750,6 @@ module plm_core
   end
 
   // Status
-  assign init_busy = pipe.init_busy;
-
   for (genvar b = 0; b < V4_BANKS; b++) begin : g_v4_occupancy
     assign stash_used[b]   = stash[b].used;
     assign bank_entries[b] = BANK_ENTRIES_W'(bank_count[b]);

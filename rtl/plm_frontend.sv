@@ -1,9 +1,11 @@
 // Lookup front end and pipeline control.
 // We register the output ready (response ready high or no response waiting) as
-// the pipeline advance and step a two-bit slot phase with it, so every unit sees
-// the same freeze and the same update slot. Only a refused response freezes.
-// A request is taken in three advancing cycles of four, numbered and loaded
-// into stage 1, and the bank hashes of its key are ready one stage later.
+// the pipeline advance and step a two-bit slot phase with it. The same term
+// loads a copy of both registers in every other unit (plm_pipe_copy), so every
+// unit sees the same freeze and the same update slot, and only a refused
+// response freezes. A request is taken in three advancing cycles of four,
+// numbered and loaded into stage 1, and the bank hashes of its key are ready
+// one stage later.
 module plm_frontend
   import plm_pkg::*;
 (
@@ -60,18 +62,22 @@ module plm_frontend
   // resp_ready there would hang a sink that raises ready only after valid.
   assign output_ready = resp_ready || !resp_valid;
 
+  // Marked to keep, because Yosys would otherwise merge these flops with the
+  // identical copies in the other units
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
-      phase_q <= '0;
-      accept_count_q <= '0;
+      phase_q   <= '0;
     end else begin
       advance_q <= output_ready;
-      if (advance_q) begin
-        phase_q <= phase_q + 1'b1;
-        accept_count_q <= accept_count_q + SEQ_W'(accepted);
-      end
+      if (advance_q) phase_q <= phase_q + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) accept_count_q <= '0;
+    else if (advance_q) accept_count_q <= accept_count_q + SEQ_W'(accepted);
   end
 
   // Reset is part of the gate because advance_q still holds its old value in
@@ -113,6 +119,7 @@ module plm_frontend
   end
 
   // Outputs
+  assign pipe.output_ready = output_ready;
   assign pipe.advance = advance_q;
   assign pipe.phase = phase_q;
   assign pipe.accept_count = accept_count_q;

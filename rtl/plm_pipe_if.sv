@@ -2,6 +2,7 @@
 interface plm_pipe_if;
   import plm_pkg::*;
 
+  logic             output_ready;
   logic             advance;
   logic [1:0]       phase;
   logic             init_busy;
@@ -9,11 +10,14 @@ interface plm_pipe_if;
   logic [SEQ_W-1:0] retire_count;
 
   modport frontend(
+      output output_ready,
       output advance,
       output phase,
       output accept_count,
       input init_busy
   );
+
+  modport copy(output advance, output phase);
 
   modport stage(input advance, input phase, input init_busy);
 
@@ -30,6 +34,7 @@ interface plm_pipe_if;
   modport allocator(input advance, input accept_count, input retire_count);
 
   modport monitor(
+      input output_ready,
       input advance,
       input phase,
       input init_busy,

@@ -17,6 +17,7 @@ rtl/plm_short_op_if.sv
 rtl/plm_ram.sv
 rtl/plm_fifo.sv
 rtl/plm_mem_mux.sv
+rtl/plm_pipe_copy.sv
 rtl/plm_frontend.sv
 rtl/plm_segment.sv
 rtl/plm_trie_level.sv
