@@ -206,58 +206,163 @@ RAM read pipeline
 
 A tiled RAM is a column of rows of fakeram7_2048x39 macros (2,048 words per
 row, as many macros side by side as the width needs). The rows are split into
-groups of at most 16. Each group has its own request register (enable,
-write, address and write data) and its own output register, which takes the
-group's word through a one-hot AND-OR select of its rows. The final select
-ORs the group output registers, each gated by a registered group hit. So no
-register drives more than one group of macros, and no path runs from a macro
-output across the array into the consumer's logic. The latency of a RAM is
-the number of advances from the stage where its read is issued to the stage
-where the word sits in the output registers.
+groups of 16, the last one possibly shorter. Each group has its own output
+register, which takes the group's word through a one-hot AND-OR select of its
+rows, and the final select ORs the group output registers, each gated by a
+registered group hit. No path runs from a macro output across the array into
+the consumer's logic. The latency of a RAM is the number of advances from the
+stage where its read is issued to the stage where the word sits in the output
+registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Latency
-     - Structure
-     - Used for
+     - Request path
+     - Word
    * - 1
-     - flops, or macros with a hold register; the word is valid in the
-       stage after the issue and the consumer registers it
-     - RAMs of 4,096 bits or less, and the private RAMs of the update side
+     - issue flop to every macro
+     - valid in the stage after the issue, kept in a hold register until the
+       next read, registered again by the consumer
    * - 2
-     - the consumer's issue flop drives every row directly; output register
-       per group
-     - banks, the root hash and the link banks, the segment RAMs (32 rows in
-       plm_v4, 64 in plm_ds), PL3, PL4 and QL1 to QL4 in plm_ds
+     - issue flop, slot mux, re-read mux and the group's held address, to
+       every macro of the RAM
+     - in the group output registers for the whole stage two advances after
+       the issue
    * - 3
-     - one request register per group, loaded from the issue stage, so the
-       issue stage may hold combinational logic; output register per group
-     - every RAM above 64 rows (PL2 and the result RAM), and PL1, whose
-       address comes straight from the segment word
+     - as 2, but the issue stage feeds one request register per group, so the
+       issue stage may hold logic and no register drives more than one group
+     - in the group output registers for the whole stage three advances after
+       the issue
 
-The latency of each RAM is a constant in plm_pkg, set from the row count of
-the full-size build, so a testbench at reduced depth runs the product's
-schedule. plm_ram refuses at elaboration a latency below the one its size
-needs.
+A request register that drives macros directly may drive at most 64 of them.
+A RAM of more than 64 macros therefore takes latency 3. Every other lookup RAM
+takes latency 2, so that its word is held once, and PL1 takes latency 3
+because its address comes straight from the segment word. The private RAMs of
+the update side stay at latency 1. They are not on the lookup path, and their
+units expect the word in the cycle after the read.
 
-A read is issued at an advance edge and reaches the macros one advance later
-through the request registers when the latency is 3. The macro output is
-valid only in the cycle after the access, and the output register loads only
-at an advance edge. To keep a single copy of the word, each group also holds
-the address of the read that is waiting for the output register. In a
-cycle without advance, the macros read that address again, so the macro
-output always belongs to the read that the next advance moves into the output
-register. Writes are never repeated. A frozen cycle changes no RAM word,
-because the update side writes only at an advance edge, so the repeated read
-returns the word of the first access. Each group keeps its row hit for the
-output select, and each RAM keeps its group hit for the final select, in
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Macros (rows x columns)
+     - Groups
+     - Latency
+     - Issue stage
+   * - segment prefix and root, plm_v4
+     - 64K x 26, 64K x 18
+     - 32 x 1 each
+     - 2
+     - 2
+     - 1
+   * - segment prefix and root, plm_ds
+     - 128K x 26, 128K x 18
+     - 64 x 1 each
+     - 4
+     - 2
+     - 1
+   * - PL1
+     - 30,720 (plm_ds 47,104) x 117
+     - 15 x 3 (23 x 3)
+     - 1 (2)
+     - 3
+     - 3
+   * - PL2
+     - 157,696 (174,080) x 117
+     - 77 x 3 (85 x 3)
+     - 5 (6)
+     - 3
+     - 8
+   * - PL3, PL4
+     - 16,384 and 32,768 x 117
+     - 8 x 3, 16 x 3
+     - 1
+     - 2
+     - 13, 17
+   * - QL1
+     - 32,768 x 117
+     - 16 x 3
+     - 1
+     - 2
+     - 6
+   * - QL2, QL3, QL4
+     - 49,152, 65,536 and 98,304 x 117
+     - 24 x 3, 32 x 3, 48 x 3
+     - 2, 2, 3
+     - 3
+     - 10, 15, 20
+   * - result
+     - 288,768 (419,840) x 60
+     - 141 x 2 (205 x 2)
+     - 9 (13)
+     - 3
+     - 13 (25)
+   * - IPv4 bank sub-tables
+     - 512 x 212
+     - 1 x 6
+     - 1
+     - 2
+     - 7, 12
+   * - IPv6 bank sub-tables
+     - 256 x 340
+     - 1 x 9
+     - 1
+     - 2
+     - 9, 14, 19, 24
+   * - root hash sub-tables
+     - 4,096 x 332
+     - 2 x 9
+     - 1
+     - 2
+     - 2
+   * - link bank sub-tables
+     - 256 x 628
+     - 1 x 17
+     - 1
+     - 2
+     - 7
+   * - allocator state, link counts, expansion copy
+     - private
+     - up to 64 x 1
+     - 1
+     - 1
+     - none
+
+Figures in parentheses are those of plm_ds. The latency of each RAM is a
+constant in plm_pkg, set from the full-size build, so a testbench at reduced
+depth runs the product's schedule. plm_ram refuses at elaboration a latency
+below the one its size needs, and a build may set a smaller group size so that
+a reduced-depth testbench still has several groups.
+
+A read is issued at an advance edge and reaches the macros at that edge
+(latency 2) or one advance later through the request registers (latency 3).
+The macro output is valid only in the cycle after the access, and the output
+register loads only at an advance edge. To keep a single copy of the word,
+each group also holds the address of the read that is waiting for the output
+register. In a cycle without advance, the macros read that address again, so
+the macro output always belongs to the read that the next advance moves into
+the output register. Writes are never repeated. A frozen cycle changes no RAM
+word, because the update side writes only at an advance edge, so the repeated
+read returns the word of the first access. Each group keeps its row hit for
+the output select, and each RAM keeps its group hits for the final select, in
 flops that step with the same advance.
+
+The request registers, the held addresses and every other register that
+exists only to cut fanout are built from plm_keep_reg, a register in a module
+whose hierarchy synthesis keeps. Yosys would otherwise merge flops with the
+same inputs back into one. The request enables and the held-read flags are
+reset, so a reset in mid-access leaves nothing pending. A write already in a
+request register may still land at the first advance after reset, which is
+harmless because the initialization sweep rewrites the shared RAMs.
 
 A slot access goes down the same request registers as the lookups, so a RAM
 sees its reads and writes in the order of the pipeline. A lookup read that
 passes the issue stage after the publish write of a command sees the new
-word, and one that passes it before sees the old word, as before.
+word, and one that passes it before sees the old word, as before. A slot read
+returns to the update side as many advances after the slot as the RAM's
+latency, within the four advances before the RAM's next slot.
 
 The trie candidate is the deepest internal match over PL1 and PL2, so one
 result read is enough. The bank candidates are exact matches, so the longest
@@ -275,13 +380,13 @@ freezes it. Everything steps with this registered advance signal: the front
 end, every stage, the slot phase counter, the update engine and the allocator.
 
 The output-ready term is computed once, next to the output buffer, and
-loaded into a separate advance register in every unit (and into a second one
-for each RAM of more than one row group). The slot phase counter is copied
-the same way, each copy stepping with its own advance register. All copies
-load from the same term and reset to the same value, so they agree in every
-cycle, which a bound checker asserts. No advance or phase register then
-drives more than one unit, and the output-ready term is a single net with
-one load per copy.
+loaded into a separate advance register in every unit. The next slot phase
+and the initialization flag are likewise computed once and loaded into a
+phase register and an initialization register in every unit. Every copy
+loads from the same term and takes reset from the same flop stage, so the
+copies agree in every cycle, which a bound checker asserts. No advance or
+phase register then drives more than one unit, and each of the three terms
+is a single net with one load per copy.
 
 Each advance pushes one entry into a two-entry output buffer, bubbles
 included, and each cycle with the output ready pops one. A bubble at the head
@@ -549,7 +654,7 @@ Sequence numbers
 
 The front end counts accepted lookups and the resolver counts retired ones,
 both modulo 256. A lookup retires when it is pushed into the output buffer,
-after its last RAM read. At most 17 lookups are in flight (28 in plm_ds). A waiter for count
+after its last RAM read. At most 20 lookups are in flight (32 in plm_ds). A waiter for count
 c latches that c has been reached as soon as the retire count minus c, modulo
 256, falls below 128, so an idle period cannot wrap it.
 
@@ -651,22 +756,22 @@ compare stage, where each link bank masks it to its own length again. The probe 
      - root hash probe, root entry in stage 6
    * - 3, 8, 13, 17
      - PL1 to PL4 read issued (latency 3, 3, 2, 2)
-   * - 6, 10, 14, 18
-     - QL1 to QL4 read issued (latency 2)
+   * - 6, 10, 15, 20
+     - QL1 to QL4 read issued (latency 2, 3, 3, 3)
    * - 6 to 11
      - link keys and hashes (6), link bank probes (7 to 11)
    * - 7 to 16
      - IPv4 long banks, as in plm_v4
-   * - 9, 13, 17, 21
+   * - 9, 14, 19, 24
      - IPv6 banks issued, four lengths after each QL level (/61 to /64 after
        QL1, /49 to /52 after QL4)
-   * - 22 to 25
+   * - 25 to 28
      - result read of the deepest match over both parts (latency 3), lane
        select
-   * - 26
+   * - 29
      - longest of the segment, trie, IPv4 bank, IPv6 bank and link
        candidates
-   * - 27
+   * - 30
      - pushed into the output buffer
 
 A trie level takes its RAM's latency plus two stages, one for the masks and
@@ -675,9 +780,9 @@ one for the add.
 A match in part two is always longer than one in part one, so the trie
 candidate is the part-two match when there is one and the part-one match
 otherwise, and one result read serves both. IPv4 lookups take the same
-stages and leave at the same depth, 28 cycles after acceptance with the
+stages and leave at the same depth, 31 cycles after acceptance with the
 response ready held high. Every earlier candidate waits in registers for
-stage 26.
+stage 29.
 
 IPv6 updates
 ~~~~~~~~~~~~

@@ -15,6 +15,7 @@ rtl/plm_cpl_if.sv
 rtl/plm_alloc_if.sv
 rtl/plm_bank_op_if.sv
 rtl/plm_short_op_if.sv
+rtl/plm_keep_reg.sv
 rtl/plm_ram.sv
 rtl/plm_fifo.sv
 rtl/plm_mem_mux.sv

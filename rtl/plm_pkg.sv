@@ -412,16 +412,23 @@ package plm_pkg;
   } response_t;
 
   // RAM latency, in advances from the issue stage to the stage where the word
-  // sits in the RAM's output registers. Tiled RAMs above RAM_DIRECT_ROWS rows
-  // register their request per row group and take 3, and PL1 takes 3 because
+  // sits in the RAM's output registers. Tiled RAMs above RAM_DIRECT_MACROS
+  // macros register their request per row group and take 3, and PL1 takes 3 because
   // its address comes straight from the segment word. Every other lookup RAM
   // takes 2, so that its word is held once. The values follow the full-size
   // depths, so a reduced build keeps the product schedule.
   localparam int unsigned RAM_MACRO_DEPTH = 2048;
   localparam int unsigned RAM_MACRO_WIDTH = 39;
   localparam int unsigned RAM_FLOP_BITS = 4096;
-  localparam int unsigned RAM_GROUP_ROWS = 16;  // a power of two
-  localparam int unsigned RAM_DIRECT_ROWS = 64;
+  localparam int unsigned RAM_DIRECT_MACROS = 64;
+
+  // Rows per output register group, a power of two. A build may set a smaller
+  // group so that a reduced-depth testbench still has several groups.
+`ifdef PLM_RAM_GROUP_ROWS
+  localparam int unsigned RAM_GROUP_ROWS = `PLM_RAM_GROUP_ROWS;
+`else
+  localparam int unsigned RAM_GROUP_ROWS = 16;
+`endif
 
   function automatic int unsigned ram_rows(int unsigned depth);
     return (depth + RAM_MACRO_DEPTH - 1) / RAM_MACRO_DEPTH;
@@ -431,10 +438,14 @@ package plm_pkg;
     return depth * width > RAM_FLOP_BITS;
   endfunction
 
+  function automatic int unsigned ram_macros(int unsigned depth, int unsigned width);
+    return ram_rows(depth) * ((width + RAM_MACRO_WIDTH - 1) / RAM_MACRO_WIDTH);
+  endfunction
+
   // Lowest latency a RAM of this size may be built with. Above
-  // RAM_DIRECT_ROWS rows the request must be registered per row group.
+  // RAM_DIRECT_MACROS macros the request must be registered per row group.
   function automatic int unsigned ram_min_latency(int unsigned depth, int unsigned width);
-    return (ram_tiled(depth, width) && ram_rows(depth) > RAM_DIRECT_ROWS) ? 3 : 1;
+    return (ram_tiled(depth, width) && ram_macros(depth, width) > RAM_DIRECT_MACROS) ? 3 : 1;
   endfunction
 
   localparam int unsigned LAT_BANK = 2;
@@ -443,7 +454,10 @@ package plm_pkg;
   localparam int unsigned LAT_PL2 = 3;
   localparam int unsigned LAT_PL3 = 2;
   localparam int unsigned LAT_PL4 = 2;
-  localparam int unsigned LAT_QL = 2;
+  localparam int unsigned LAT_QL1 = 2;
+  localparam int unsigned LAT_QL2 = 3;
+  localparam int unsigned LAT_QL3 = 3;
+  localparam int unsigned LAT_QL4 = 3;
   localparam int unsigned LAT_RESULT = 3;
 
   // A trie level takes its RAM latency, a mask stage and an add stage
@@ -470,18 +484,39 @@ package plm_pkg;
   localparam int unsigned DS_ST_PL3_ISSUE = ST_PL2_ISSUE + LAT_PL2 + LEVEL_EXTRA;
   localparam int unsigned DS_ST_PL4_ISSUE = DS_ST_PL3_ISSUE + LAT_PL3 + LEVEL_EXTRA;
   localparam int unsigned DS_ST_QL1_ISSUE = DS_ST_ROOT_ISSUE + BANK_STAGES;
-  localparam int unsigned DS_ST_QL2_ISSUE = DS_ST_QL1_ISSUE + LAT_QL + LEVEL_EXTRA;
-  localparam int unsigned DS_ST_QL3_ISSUE = DS_ST_QL2_ISSUE + LAT_QL + LEVEL_EXTRA;
-  localparam int unsigned DS_ST_QL4_ISSUE = DS_ST_QL3_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL2_ISSUE = DS_ST_QL1_ISSUE + LAT_QL1 + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL3_ISSUE = DS_ST_QL2_ISSUE + LAT_QL2 + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_QL4_ISSUE = DS_ST_QL3_ISSUE + LAT_QL3 + LEVEL_EXTRA;
   localparam int unsigned DS_ST_LINK_ISSUE = DS_ST_QL1_ISSUE + 1;
-  localparam int unsigned DS_ST_RESULT_ISSUE = DS_ST_QL4_ISSUE + LAT_QL + LEVEL_EXTRA;
+  localparam int unsigned DS_ST_RESULT_ISSUE = DS_ST_QL4_ISSUE + LAT_QL4 + LEVEL_EXTRA;
   localparam int unsigned DS_ST_RESOLVE = DS_ST_RESULT_ISSUE + LAT_RESULT + 1;
   localparam int unsigned DS_ST_PUSH = DS_ST_RESOLVE + 1;
+
+  // QL1 to QL4 by level number
+  function automatic int unsigned ds_ql_latency(int unsigned level);
+    case (level)
+      0: return LAT_QL1;
+      1: return LAT_QL2;
+      2: return LAT_QL3;
+      default: return LAT_QL4;
+    endcase
+  endfunction
+
+  function automatic int unsigned ds_ql_issue(int unsigned level);
+    case (level)
+      0: return DS_ST_QL1_ISSUE;
+      1: return DS_ST_QL2_ISSUE;
+      2: return DS_ST_QL3_ISSUE;
+      default: return DS_ST_QL4_ISSUE;
+    endcase
+  endfunction
 
   // IPv6 bank b hangs off level QL(4 - b / 4) and issues once that level's
   // hash bits are registered
   function automatic int unsigned ds_v6_bank_issue(int unsigned bank);
-    return DS_ST_QL4_ISSUE + LAT_QL + 1 - (LAT_QL + LEVEL_EXTRA) * (bank / 4);
+    int unsigned level;
+    level = PART_LEVELS - 1 - bank / 4;
+    return ds_ql_issue(level) + ds_ql_latency(level) + 1;
   endfunction
 
   function automatic int unsigned st_result_issue(bit dual_stack);

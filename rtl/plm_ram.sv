@@ -10,10 +10,11 @@
 module plm_ram
   import plm_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 1024,
-    parameter  int unsigned WIDTH   = 32,
-    parameter  int unsigned LATENCY = 1,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned LATENCY = 1,
+    parameter int unsigned GROUP_ROWS = RAM_GROUP_ROWS,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -37,9 +38,8 @@ module plm_ram
 `endif
 
   // Row groups of the tiled form, the last one possibly shorter
-  localparam int unsigned GROUPS = TILED ? (ROWS + RAM_GROUP_ROWS - 1) / RAM_GROUP_ROWS : 1;
-  localparam int unsigned GROUP_ROWS = TILED ? RAM_GROUP_ROWS : 1;
-  localparam int unsigned LOCAL_W = (GROUP_ROWS > 1) ? $clog2(GROUP_ROWS) : 1;
+  localparam int unsigned GROUPS = TILED ? (ROWS + GROUP_ROWS - 1) / GROUP_ROWS : 1;
+  localparam int unsigned LOCAL_W = (TILED && GROUP_ROWS > 1) ? $clog2(GROUP_ROWS) : 1;
   localparam int unsigned WORD_ADDR_W = TILED ? MACRO_ADDR_W : ADDR_W;
 
   if (LATENCY < 1 || LATENCY > 3 || LATENCY < ram_min_latency(DEPTH, WIDTH)) begin : g_latency_error
@@ -142,25 +142,35 @@ module plm_ram
       end
 
       if (LATENCY == 3) begin : g_request
+        localparam int unsigned REQUEST_W = 1 + LOCAL_W + WORD_ADDR_W + WIDTH;
+
         logic                   request_en_q;
         logic                   request_write_q;
         logic [    LOCAL_W-1:0] request_row_q;
         logic [WORD_ADDR_W-1:0] request_addr_q;
         logic [      WIDTH-1:0] request_wdata_q;
 
-        always_ff @(posedge clk) begin
-          if (!rst_n) request_en_q <= 1'b0;
-          else if (advance) request_en_q <= issue_en;
-        end
+        // Request register of the group, placed with its macros
+        plm_keep_reg #(
+            .WIDTH(1),
+            .RESET(1'b1)
+        ) u_request_en (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (advance),
+            .d    (issue_en),
+            .q    (request_en_q)
+        );
 
-        always_ff @(posedge clk) begin
-          if (advance) begin
-            request_write_q <= write;
-            request_row_q   <= issue_local;
-            request_addr_q  <= WORD_ADDR_W'(addr);
-            request_wdata_q <= wdata;
-          end
-        end
+        plm_keep_reg #(
+            .WIDTH(REQUEST_W)
+        ) u_request (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .en   (advance),
+            .d    ({write, issue_local, WORD_ADDR_W'(addr), wdata}),
+            .q    ({request_write_q, request_row_q, request_addr_q, request_wdata_q})
+        );
 
         assign access_en = advance && request_en_q;
         assign access_write = request_write_q;
@@ -180,12 +190,15 @@ module plm_ram
         else if (advance) held_q <= access_en && !access_write;
       end
 
-      always_ff @(posedge clk) begin
-        if (advance) begin
-          held_row_q  <= access_row;
-          held_addr_q <= access_addr;
-        end
-      end
+      plm_keep_reg #(
+          .WIDTH(LOCAL_W + WORD_ADDR_W)
+      ) u_held (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (advance),
+          .d    ({access_row, access_addr}),
+          .q    ({held_row_q, held_addr_q})
+      );
 
       // Writes happen only at an advance and are never repeated
       assign port_en = advance ? access_en : held_q;
@@ -239,6 +252,10 @@ module plm_ram
         end
 
         assign word = word_q;
+
+        // A flat array needs no row select
+        logic unused_rows;
+        assign unused_rows = ^{port_row, issue_row};
       end
 
       // Output register of the group

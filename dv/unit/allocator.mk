@@ -12,6 +12,7 @@ UNIT_ALLOC_SRC := \
 	rtl/plm_pipe_if.sv \
 	rtl/plm_alloc_if.sv \
 	rtl/plm_mem_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_allocator_pool.sv \
 	rtl/plm_allocator.sv \
@@ -58,6 +59,7 @@ UNIT_ALLOC_MUX_SRC := \
 	rtl/plm_pipe_if.sv \
 	rtl/plm_alloc_if.sv \
 	rtl/plm_mem_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_allocator_pool.sv \
 	rtl/plm_allocator.sv \

@@ -56,6 +56,7 @@ UNIT_BANK_SRC := \
 	rtl/plm_mem_if.sv \
 	rtl/plm_stash_if.sv \
 	rtl/plm_bank_op_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_hash_bank.sv \
 	rtl/plm_hash_probe.sv \

@@ -22,6 +22,7 @@ UNIT_EXPAND_SRC := \
 	rtl/plm_root_if.sv \
 	rtl/plm_mem_if.sv \
 	rtl/plm_short_op_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_segment.sv \
 	rtl/plm_update_expand.sv \

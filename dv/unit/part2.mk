@@ -29,6 +29,7 @@ UNIT_PART2_SRC := \
 	rtl/plm_part2_if.sv \
 	rtl/plm_match_if.sv \
 	rtl/plm_mem_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_segment.sv \
 	rtl/plm_trie_level.sv \

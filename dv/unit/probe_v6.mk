@@ -25,6 +25,7 @@ UNIT_PROBE_V6_SRC := \
 	rtl/plm_part2_if.sv \
 	rtl/plm_mem_if.sv \
 	rtl/plm_stash_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_hash_bank.sv \
 	rtl/plm_hash_probe_v6.sv \

@@ -5,7 +5,7 @@ UNIT_RAM_DIR ?= $(BUILD)/unit_ram
 UNIT_RAM_JOBS ?= 2
 UNIT_RAM_CYCLES ?= 100000
 UNIT_RAM_RUNS ?= d5000_w60 d4100_w117 d8192_w40 d2048_w39
-UNIT_RAM_RTL ?= rtl/plm_ram.sv
+UNIT_RAM_RTL ?= rtl/plm_keep_reg.sv rtl/plm_ram.sv
 
 # Three rows of two columns, the last row partly used, width not a multiple of 39
 UNIT_RAM_DEPTH_d5000_w60 := 5000

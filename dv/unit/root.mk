@@ -52,6 +52,7 @@ UNIT_ROOT_SRC := \
 	rtl/plm_mem_if.sv \
 	rtl/plm_stash_if.sv \
 	rtl/plm_alloc_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_update_bank.sv \
 	rtl/plm_update_root.sv \
