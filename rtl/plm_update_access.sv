@@ -14,33 +14,52 @@ module plm_update_access
     parameter int unsigned QL4_DEPTH = 98304,
     localparam int unsigned ACCESS_RAMS = DS_POOLS + 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                advance,
-    input  logic                                fence_reached,
-    input  logic                                want_valid,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               advance,
+    input  logic                               fence_reached,
+    input  logic                               want_valid,
     input  logic             [ACCESS_RAMS-1:0] want_ram,
-    input  logic                                want_write,
+    input  logic                               want_write,
     input  logic             [  RES_PTR_W-1:0] want_addr,
     input  logic             [     NODE_W-1:0] want_wdata,
-    output logic                                done,
+    output logic                               done,
     output logic             [     NODE_W-1:0] rdata,
-    output logic                                sweep_busy,
-           plm_mem_if.master                    root_port,
-           plm_mem_if.master                    pl1_port,
-           plm_mem_if.master                    pl2_port,
-           plm_mem_if.master                    result_port,
-           plm_mem_if.master                    pl3_port,
-           plm_mem_if.master                    pl4_port,
-           plm_mem_if.master                    ql1_port,
-           plm_mem_if.master                    ql2_port,
-           plm_mem_if.master                    ql3_port,
-           plm_mem_if.master                    ql4_port
+    output logic                               sweep_busy,
+           plm_mem_if.master                   root_port,
+           plm_mem_if.master                   pl1_port,
+           plm_mem_if.master                   pl2_port,
+           plm_mem_if.master                   result_port,
+           plm_mem_if.master                   pl3_port,
+           plm_mem_if.master                   pl4_port,
+           plm_mem_if.master                   ql1_port,
+           plm_mem_if.master                   ql2_port,
+           plm_mem_if.master                   ql3_port,
+           plm_mem_if.master                   ql4_port
 );
 
   localparam int unsigned ROOT_ADDR_W = SEG_BITS + int'(DUAL_STACK);
   localparam int unsigned ROOT_DEPTH = 1 << ROOT_ADDR_W;
   localparam int unsigned ROOT = DS_POOLS;
+
+  function automatic logic [ACCESS_RAMS-1:0] registered_rams();
+    logic [ACCESS_RAMS-1:0] rams;
+    rams = '0;
+    rams[RAM_PL1] = LAT_PL1 == 3;
+    rams[RAM_PL2] = LAT_PL2 == 3;
+    rams[RAM_RESULT] = LAT_RESULT == 3;
+    if (DUAL_STACK) begin
+      rams[RAM_PL3] = LAT_PL3 == 3;
+      rams[RAM_PL4] = LAT_PL4 == 3;
+      rams[RAM_QL1] = LAT_QL1 == 3;
+      rams[RAM_QL2] = LAT_QL2 == 3;
+      rams[RAM_QL3] = LAT_QL3 == 3;
+      rams[RAM_QL4] = LAT_QL4 == 3;
+    end
+    return rams;
+  endfunction
+
+  localparam logic [ACCESS_RAMS-1:0] REGISTERED_RAMS = registered_rams();
 
   typedef enum logic [1:0] {
     ACC_IDLE,
@@ -60,49 +79,72 @@ module plm_update_access
   logic                      taken;
   logic                      returned;
 
-  // RAM ports
-  assign root_port.req = req_q[ROOT];
-  assign root_port.write = write_q;
-  assign root_port.addr = addr_q[ROOT_ADDR_W-1:0];
-  assign root_port.wdata = wdata_q[SEG_ROOT_W-1:0];
-  assign pl1_port.req = req_q[RAM_PL1];
-  assign pl1_port.write = write_q;
-  assign pl1_port.addr = addr_q[$clog2(PL1_DEPTH)-1:0];
-  assign pl1_port.wdata = wdata_q;
-  assign pl2_port.req = req_q[RAM_PL2];
-  assign pl2_port.write = write_q;
-  assign pl2_port.addr = addr_q[$clog2(PL2_DEPTH)-1:0];
-  assign pl2_port.wdata = wdata_q;
-  assign result_port.req = req_q[RAM_RESULT];
-  assign result_port.write = write_q;
-  assign result_port.addr = addr_q[$clog2(RESULT_DEPTH)-1:0];
-  assign result_port.wdata = wdata_q[RESULT_W-1:0];
+  // Access taken straight from the requester
+  logic                      want_ok;
+  logic    [ACCESS_RAMS-1:0] direct_req;
+  logic                      direct;
+  logic    [ACCESS_RAMS-1:0] port_req;
+  logic                      port_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pointers come at the widest RAM and each port takes its own low bits.
+  logic    [  RES_PTR_W-1:0] port_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    [     NODE_W-1:0] port_wdata;
+
+  // RAM ports. A RAM of latency 3 registers the slot request itself, so an
+  // idle access unit hands the requester's access straight to it. Its read
+  // returns three advances after the slot, and without this the next access
+  // of a read-then-write sequence would miss the RAM's following slot.
+  assign want_ok = !sweep_busy_q && access_q == ACC_IDLE && want_valid && (!want_write || fence_reached);
+  assign direct_req = want_ok ? want_ram & REGISTERED_RAMS : '0;
+  assign direct = |direct_req;
+  assign port_req = req_q | direct_req;
+  assign port_write = direct ? want_write : write_q;
+  assign port_addr = direct ? want_addr : addr_q;
+  assign port_wdata = direct ? want_wdata : wdata_q;
+
+  assign root_port.req = port_req[ROOT];
+  assign root_port.write = port_write;
+  assign root_port.addr = port_addr[ROOT_ADDR_W-1:0];
+  assign root_port.wdata = port_wdata[SEG_ROOT_W-1:0];
+  assign pl1_port.req = port_req[RAM_PL1];
+  assign pl1_port.write = port_write;
+  assign pl1_port.addr = port_addr[$clog2(PL1_DEPTH)-1:0];
+  assign pl1_port.wdata = port_wdata;
+  assign pl2_port.req = port_req[RAM_PL2];
+  assign pl2_port.write = port_write;
+  assign pl2_port.addr = port_addr[$clog2(PL2_DEPTH)-1:0];
+  assign pl2_port.wdata = port_wdata;
+  assign result_port.req = port_req[RAM_RESULT];
+  assign result_port.write = port_write;
+  assign result_port.addr = port_addr[$clog2(RESULT_DEPTH)-1:0];
+  assign result_port.wdata = port_wdata[RESULT_W-1:0];
 
   // IPv6 node RAMs, never selected in plm_v4
-  assign pl3_port.req = DUAL_STACK && req_q[RAM_PL3];
-  assign pl3_port.write = write_q;
-  assign pl3_port.addr = addr_q[$clog2(PL3_DEPTH)-1:0];
-  assign pl3_port.wdata = wdata_q;
-  assign pl4_port.req = DUAL_STACK && req_q[RAM_PL4];
-  assign pl4_port.write = write_q;
-  assign pl4_port.addr = addr_q[$clog2(PL4_DEPTH)-1:0];
-  assign pl4_port.wdata = wdata_q;
-  assign ql1_port.req = DUAL_STACK && req_q[RAM_QL1];
-  assign ql1_port.write = write_q;
-  assign ql1_port.addr = addr_q[$clog2(QL1_DEPTH)-1:0];
-  assign ql1_port.wdata = wdata_q;
-  assign ql2_port.req = DUAL_STACK && req_q[RAM_QL2];
-  assign ql2_port.write = write_q;
-  assign ql2_port.addr = addr_q[$clog2(QL2_DEPTH)-1:0];
-  assign ql2_port.wdata = wdata_q;
-  assign ql3_port.req = DUAL_STACK && req_q[RAM_QL3];
-  assign ql3_port.write = write_q;
-  assign ql3_port.addr = addr_q[$clog2(QL3_DEPTH)-1:0];
-  assign ql3_port.wdata = wdata_q;
-  assign ql4_port.req = DUAL_STACK && req_q[RAM_QL4];
-  assign ql4_port.write = write_q;
-  assign ql4_port.addr = addr_q[$clog2(QL4_DEPTH)-1:0];
-  assign ql4_port.wdata = wdata_q;
+  assign pl3_port.req = DUAL_STACK && port_req[RAM_PL3];
+  assign pl3_port.write = port_write;
+  assign pl3_port.addr = port_addr[$clog2(PL3_DEPTH)-1:0];
+  assign pl3_port.wdata = port_wdata;
+  assign pl4_port.req = DUAL_STACK && port_req[RAM_PL4];
+  assign pl4_port.write = port_write;
+  assign pl4_port.addr = port_addr[$clog2(PL4_DEPTH)-1:0];
+  assign pl4_port.wdata = port_wdata;
+  assign ql1_port.req = DUAL_STACK && port_req[RAM_QL1];
+  assign ql1_port.write = port_write;
+  assign ql1_port.addr = port_addr[$clog2(QL1_DEPTH)-1:0];
+  assign ql1_port.wdata = port_wdata;
+  assign ql2_port.req = DUAL_STACK && port_req[RAM_QL2];
+  assign ql2_port.write = port_write;
+  assign ql2_port.addr = port_addr[$clog2(QL2_DEPTH)-1:0];
+  assign ql2_port.wdata = port_wdata;
+  assign ql3_port.req = DUAL_STACK && port_req[RAM_QL3];
+  assign ql3_port.write = port_write;
+  assign ql3_port.addr = port_addr[$clog2(QL3_DEPTH)-1:0];
+  assign ql3_port.wdata = port_wdata;
+  assign ql4_port.req = DUAL_STACK && port_req[RAM_QL4];
+  assign ql4_port.write = port_write;
+  assign ql4_port.addr = port_addr[$clog2(QL4_DEPTH)-1:0];
+  assign ql4_port.wdata = port_wdata;
 
   always_comb begin
     slot = '0;
@@ -116,12 +158,12 @@ module plm_update_access
     rvalid[RAM_PL2] = pl2_port.rvalid;
     rvalid[RAM_RESULT] = result_port.rvalid;
     if (DUAL_STACK) begin
-      slot[RAM_PL3] = pl3_port.slot;
-      slot[RAM_PL4] = pl4_port.slot;
-      slot[RAM_QL1] = ql1_port.slot;
-      slot[RAM_QL2] = ql2_port.slot;
-      slot[RAM_QL3] = ql3_port.slot;
-      slot[RAM_QL4] = ql4_port.slot;
+      slot[RAM_PL3]   = pl3_port.slot;
+      slot[RAM_PL4]   = pl4_port.slot;
+      slot[RAM_QL1]   = ql1_port.slot;
+      slot[RAM_QL2]   = ql2_port.slot;
+      slot[RAM_QL3]   = ql3_port.slot;
+      slot[RAM_QL4]   = ql4_port.slot;
       rvalid[RAM_PL3] = pl3_port.rvalid;
       rvalid[RAM_PL4] = pl4_port.rvalid;
       rvalid[RAM_QL1] = ql1_port.rvalid;
@@ -131,7 +173,7 @@ module plm_update_access
     end
   end
 
-  assign taken = advance && |(slot & req_q);
+  assign taken = advance && |(slot & port_req);
   assign returned = advance && |(rvalid & ram_q);
 
   always_comb begin
@@ -149,7 +191,8 @@ module plm_update_access
     end
   end
 
-  assign done = (access_q == ACC_ISSUED && taken && write_q) || (access_q == ACC_READ && returned);
+  assign done = (access_q == ACC_ISSUED && taken && write_q) || (access_q == ACC_READ && returned) ||
+      (direct && taken && want_write);
   assign sweep_busy = sweep_busy_q;
 
   // The sweep owns the root port from reset, writing every entry invalid
@@ -175,13 +218,18 @@ module plm_update_access
         unique case (access_q)
           ACC_IDLE: begin
             // Writes wait for the command fence
-            if (want_valid && (!want_write || fence_reached)) begin
-              access_q <= ACC_ISSUED;
-              ram_q    <= want_ram;
-              req_q    <= want_ram;
-              write_q  <= want_write;
-              addr_q   <= want_addr;
-              wdata_q  <= want_wdata;
+            if (want_ok) begin
+              if (direct && taken) begin
+                access_q <= want_write ? ACC_IDLE : ACC_READ;
+                req_q    <= '0;
+              end else begin
+                access_q <= ACC_ISSUED;
+                req_q    <= want_ram;
+              end
+              ram_q   <= want_ram;
+              write_q <= want_write;
+              addr_q  <= want_addr;
+              wdata_q <= want_wdata;
             end
           end
           ACC_ISSUED: begin
