@@ -13,7 +13,7 @@ from fakeram7_2048x39 macros by plm_ram. The flow then maps the flat netlist
 to cells with ABC. Timing is checked at the slow corner (RVT, SS libraries)
 with OpenROAD after pre-placement buffering (``repair_design
 -pre_placement``). No placement, clock tree or wire parasitics are included,
-so the figures show logic depth and fanout, not wire delay.
+so these figures show logic depth and fanout, not wire delay.
 
 Paths from ``rst_n`` are excluded before placement. The reset net has no
 buffer tree yet, so those paths would only show its unbuffered fanout. They
@@ -22,6 +22,10 @@ output delay.
 
 Size of plm_v4
 --------------
+
+The figures come from ``make synth`` on the RTL before the stash comparators
+of a bank were shared with the update query (see Bank logic with one stash
+compare below).
 
 .. list-table::
    :header-rows: 1
@@ -35,53 +39,45 @@ Size of plm_v4
    * - fakeram7_2048x39 macros
      - 788
 
-The table gives the macros of every RAM from this run and from the run
-before the result words went to three lanes and the depths were set from the
-load (doc/verification.rst, RAM depths).
+The depths are those set from the full-size load, as the RAM depths section
+of the verification document describes.
 
 .. list-table::
    :header-rows: 1
 
    * - RAM
-     - Macros before
-     - Macros now
-     - Words x bits now
+     - Macros
+     - Words x bits
    * - result
-     - 448
      - 282
      - 288,768 x 60
    * - PL2 nodes
-     - 264
      - 231
      - 157,696 x 117
    * - PL1 nodes
-     - 96
      - 45
      - 30,720 x 117
    * - long banks, sub-table 0 and 1 (8 banks each)
      - 48 and 48
-     - 48 and 48
      - 512 x 212 per bank and sub-table
    * - private next hops of /8 to /15
-     - 34
      - 34
      - 2^k x 21
    * - segment root and prefix
      - 32 and 32
-     - 32 and 32
      - 64K x 18 and 64K x 26
    * - allocator state, result and PL2
-     - 28 and 11
      - 18 and 10
      - eight blocks per 32-bit word
    * - private stored lengths
      - 8
-     - 8
      - four entries per word
 
 A result word of three next hops fills 60 of the 78 bits of its two macro
-columns (77 percent). The bank sub-tables use a quarter of their macros'
-depth, because 512 buckets are what the load needs and a macro is 2,048 deep.
+columns (77 percent). With two next hops per word the same load needs 413,696
+result words, which is why the word holds three lanes. The bank sub-tables use
+a quarter of their macros' depth, because 512 buckets are what the load needs
+and a macro is 2,048 deep.
 
 Timing of plm_v4 at 425 MHz (2,353 ps), slow corner
 ----------------------------------------------------
@@ -92,9 +88,11 @@ worst register-to-register path has +858 ps, from the walk level register of
 plm_update_bank to its path word register. The worst path out of a macro runs
 from the PL2 RAM through its one-hot row select into the allocator's list
 registers and has +1,066 ps, and the worst path from the advance flop has
-+1,225 ps, to ``req_ready``. The table and the paragraph below come from the
-run before the three-lane result words, the new depths and the one-hot row
-select, and were not redone in full.
++1,225 ps, to ``req_ready``.
+
+The slack per unit below and the paths named after it were measured on an
+older RTL, with two next hops per result word, the first RAM depths and a
+row-number select in plm_ram. They have not been measured again.
 
 .. list-table::
    :header-rows: 1
@@ -120,31 +118,27 @@ select, and were not redone in full.
    * - plm_segment
      - 1,620
 
-The paths the plan singled out were looked at in the report. Every path of the
-trie walker, which holds the popcount and child pointer add, has at least
-1,077 ps of slack. The bucket and stash compares fit within the bank stage,
-where every path has at least 1,411 ps. The worst path out of a macro,
-through the tile select, has 1,112 ps. The worst path from the advance flop
-through its buffer tree has 1,265 ps. The RAM address and chip enable fanout
-to up to 448 macros is buffered and met, and every resolver path, the
-longest-candidate select included, has at least 1,289 ps. The update
-engine's control has at least 1,037 ps. None of these needed a change. The
-margin left for wires after placement is not known, so the real check is
-``make pnr`` (below).
+We expected the following paths to be the hard ones, and none of them needed
+a change. Every path of the trie walker, which holds the popcount and child
+pointer add, has at least 1,077 ps of slack. The bucket and stash compares
+fit within the bank stage, where every path has at least 1,411 ps. The worst
+path out of a macro, through the tile select, has 1,112 ps. The worst path
+from the advance flop through its buffer tree has 1,265 ps. The RAM address
+and chip enable fanout to up to 448 macros is buffered and met, and every
+resolver path, the longest-candidate select included, has at least 1,289 ps.
+The update engine's control has at least 1,037 ps. The margin left for wires
+after placement is not known from these figures, so the real check is ``make
+pnr`` (below).
 
 plm_ds
 ------
 
-The plm_ds figures come from a copy of the tree taken at 19:14 UTC on
-20 December 2026. plm_update_root, plm_update_trie, plm_trie_walker and
-plm_trie_part2 were being changed at that time, so their later versions may
-differ from what was measured. The machine was shared with other builds and
-ran at a load average of 25 to 38 on 8 cores, so the run times below are
-longer than on an idle machine.
-
-``make synth VARIANT=ds`` ran for two hours on that copy: 1 hour 50 minutes of
-synthesis, 80 minutes of it in ABC, and about 10 minutes of timing. The worst
-setup slack at the slow corner is +663 ps, with no failing path.
+The plm_ds figures come from ``make synth VARIANT=ds`` on the RTL before the
+link counts left the QL1 bucket. They do not include the count RAM of
+plm_update_root (32 macros) or the later changes of plm_update_root,
+plm_update_trie, plm_trie_walker and plm_trie_part2. The worst setup slack at
+the slow corner is +663 ps, with no failing path. The run takes about two
+hours, most of it in ABC (see Run time below).
 
 Size of plm_ds
 ~~~~~~~~~~~~~~
@@ -229,10 +223,10 @@ gates and wide AND and OR gates, which fits the hash of the victim's key to
 its next bucket index and the compare with the indices already on the walk.
 Most of the first 700 ps of the worst path is the buffer tree of ``level_q``
 and the word select, which fan out over the 340-bit bucket words. The IPv4
-group had its worst path on the same register in plm_v4. The worst path out of
-a macro has +967 ps, from the stored-length RAM of plm_update_expand back to
-its own address, and the worst path from the advance flop has +1,083 ps, to
-``req_ready``.
+group has its worst path on the same register in plm_v4. The worst path out
+of a macro has +967 ps, from the stored-length RAM of plm_update_expand back
+to its own address, and the worst path from the advance flop has +1,083 ps,
+to ``req_ready``.
 
 .. list-table::
    :header-rows: 1
@@ -270,17 +264,17 @@ its own address, and the worst path from the advance flop has +1,083 ps, to
    * - plm_segment
      - 1,473
 
-As for plm_v4, these figures include no wire delay, so they show logic depth
-and fanout only.
+As for plm_v4, these figures include no wire delay.
 
 Where the logic is
 ~~~~~~~~~~~~~~~~~~
 
-To see where the logic is, the same source was also taken through the coarse
-and fine Yosys steps of the flow with the hierarchy kept, up to generic gates
-and flops, and counted per unit before ABC. The plm_v4 core was counted the
-same way. Counts of generic gates are not cell counts, but they are what ABC
-has to map.
+To see where the logic is, the same RTL was taken through the coarse and
+fine Yosys steps of the flow with the hierarchy kept, up to generic gates and
+flops, and counted per unit before ABC with syn/count_units.py. The plm_v4
+core was counted the same way. No make target repeats these counts for the
+whole core. Counts of generic gates are not cell counts, but they are what
+ABC has to map.
 
 .. list-table::
    :header-rows: 1
@@ -368,21 +362,23 @@ and the root hash), each a plm_hash_bank with a 16-entry stash in flops.
    * - bank indices, keys, candidates and the rest of the pipeline
      - 12,187
 
-In that tree every stash entry was compared against the full key twice, once
-for the lookup in the compare stage and once for the update side's stash
-query. With the eight bucket ways this was 40 comparators per bank, on 64-bit
-keys in the IPv6 banks and on 136-bit keys in the link banks, about 64,000 XOR
-gates in all. The second set is gone now (see Bank logic with one stash
-compare). The stash write enables and the pipeline enables add one multiplexer per
-flop. The bucket words are held twice, because the bank registers the RAM
-output in ``bucket_q`` at every advance and plm_ram keeps its own copy in
-``hold_q`` for the cycle after a read during a stall.
+In the RTL these counts were taken on, every stash entry was compared against
+the full key twice, once for the lookup in the compare stage and once for the
+update side's stash query. With the eight bucket ways this came to 40
+comparators per bank, on 64-bit keys in the IPv6 banks and on 136-bit keys in
+the link banks, about 64,000 XOR gates in all. The bank now has one set (see
+Bank logic with one stash compare). The stash write enables and the pipeline
+enables add one multiplexer per flop. The bucket words are held twice,
+because the bank registers the RAM output in ``bucket_q`` at every advance and
+plm_ram keeps its own copy in ``hold_q`` for the cycle after a read during a
+stall.
 
 Run time
 ~~~~~~~~
 
 No Yosys pass stalls. The time goes to ABC, which maps the whole flat netlist
-in one call. Times are wall-clock on the loaded machine.
+in one call. The times below are wall-clock and depend on the machine, so
+they are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -408,15 +404,13 @@ in one call. Times are wall-clock on the loaded machine.
      - 35 min
      - 22 min
 
-Before ABC no single pass of the plm_ds run took longer than 70 s. The time is
-spread over several hundred passes, most of them repeated ``opt`` passes over
-the whole flat netlist. The earlier run of the probe alone that was stopped
-after 40 minutes was most likely still in ABC, since the probe alone needs 35
-minutes on this machine.
+Before ABC no single pass takes longer than 70 s. The time is spread over
+several hundred passes, most of them repeated ``opt`` passes over the whole
+flat netlist.
 
-To see which ABC commands take the time, the probe's netlist was mapped again
-with the flow's script (abc_speed.script) and ABC's ``time`` command after
-every step.
+To see which ABC commands take the time, the probe's netlist was mapped with
+the flow's script (abc_speed.script) and ABC's ``time`` command after every
+step.
 
 .. list-table::
    :header-rows: 1
@@ -437,29 +431,28 @@ every step.
      - 6
      - 113
    * - the rest (``&syn2``, ``&st``, buffering and sizing)
-     - 
+     -
      - 92
    * - total
      -
      - 1,837
 
 ``&dch`` and ``&synch2`` compute structural choices by SAT sweeping over the
-whole network and take 81% of the time. In these runs the ABC time grew
-faster than the netlist. plm_v4, with 184K gates before ABC, took 11 to 14
-minutes in ABC in earlier runs, and the probe alone, with 248K gates, took 32
-minutes.
+whole network and take 81% of the time. The ABC time grows faster than the
+netlist. plm_v4, with 184K gates before ABC, takes 11 to 14 minutes in ABC,
+and the probe alone, with 248K gates, takes 32 minutes.
 
 Two changes would make the run shorter, and neither has been made.
 
 - In the flow, ``SYNTH_HIERARCHICAL = 1`` lets ABC map every module above
-  1,000 NAND2 equivalents on its own. The probe alone then took 19 instead
+  1,000 NAND2 equivalents on its own. The probe alone then takes 19 instead
   of 32 minutes in ABC, with 392,984 instead of 390,469 cells. The whole of
-  plm_ds, from the same copy of the tree, took 54 instead of 108 minutes for
-  the synthesis step (35 minutes in ABC), with 910,895 instead of 875,890
-  cells, the same area within 0.1%, and +640 instead of +663 ps of worst
-  slack from the same ``level_q`` register. The plm_v4 figures were taken
-  flat, and the netlist names change, so the timing script would need
-  hierarchical names for its per-unit reports.
+  plm_ds takes 54 instead of 108 minutes for the synthesis step (35 minutes
+  in ABC), with 910,895 instead of 875,890 cells, the same area within 0.1%,
+  and +640 instead of +663 ps of worst slack from the same ``level_q``
+  register. The plm_v4 figures are taken flat, and the netlist names change,
+  so the timing script would need hierarchical names for its per-unit
+  reports.
 - In the RTL, fewer stash entries in the IPv6, link and root banks. The
   stash depth is ``STASH_DEPTH`` in plm_pkg (16, one value for every group).
   It is a capacity decision, so it is not changed for synthesis run time.
@@ -467,24 +460,25 @@ Two changes would make the run shorter, and neither has been made.
 Bank logic with one stash compare
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-plm_hash_bank now compares each stash entry once. The update side's query
+plm_hash_bank compares each stash entry once. The update side's query
 borrows the stash comparators whenever the compare stage holds no lookup
-(Pollucite-LPM architecture, Long banks), and the key bits past the prefix
-of a bank are neither compared nor kept in its stash. ``make
+(Pollucite-LPM architecture, section Long banks), and the key bits past the
+prefix of a bank are neither compared nor kept in its stash. ``make
 synth-count-banks`` takes every bank of plm_ds alone, in a harness with flat
 ports, through the coarse and fine Yosys steps as above and counts its
-generic gates and flops. The figures before the change come from the same
-harness on the previous RTL, whose banks do not depend on the prefix length.
+generic gates and flops. The table compares the present bank with the
+earlier form that had a second set of stash comparators for the update query
+and kept every key bit, counted by the same harness.
 
 .. list-table::
    :header-rows: 1
 
    * - Bank group
      - Banks
-     - Gates and flops before
-     - Gates and flops now
-     - Flops before
-     - Flops now
+     - Gates and flops, two compares
+     - Gates and flops, one compare
+     - Flops, two compares
+     - Flops, one compare
    * - IPv6 long banks
      - 16
      - 163,952
@@ -515,12 +509,12 @@ the eight banks of plm_hash_probe 26%. Most of it is the second set of stash
 comparators with its priority select. The prefix bits account for the flops,
 in the stash and in the key part of ``bucket_q``, which only the compare
 reads. The link banks keep every bit, because a link bank holds lengths from
-/65 to /128. Outside the banks, the IPv6 probe now carries one copy of the
-last 64 key bits to the link compare instead of four masked ones, 576 flops
-fewer by the RTL. These are counts of generic gates before ABC, not cells,
-and no timing was run on them. The stash compare has gained a 2:1 key
-select in front of it, and the pre-placement slack of plm_hash_bank and
-plm_update_bank has not been measured since.
+/65 to /128. Outside the banks, the IPv6 probe carries one copy of the last
+64 key bits to the link compare instead of four masked ones, 576 flops fewer
+by the RTL. These are counts of generic gates before ABC, not cells, and no
+timing was run on them. The stash compare has a 2:1 key select in front of
+it, and the pre-placement slack of plm_hash_bank and plm_update_bank has not
+been measured with it.
 
 Place and route of the units
 ----------------------------
@@ -631,14 +625,15 @@ holds plm_segment, the trie units (plm_trie_walker, plm_trie_level,
 plm_trie_level_ram, plm_trie_part2), the probes (plm_hash_probe,
 plm_hash_probe_v6), plm_update_engine, plm_update_trie with
 plm_update_trie_plan and plm_update_trie_blocks, plm_update_access,
-plm_update_bucket, plm_update_expand or plm_mem_mux yet.
+plm_update_bucket, plm_update_expand or plm_mem_mux.
 
 Results
 ~~~~~~~
 
 No run has finished detailed routing, so ``make pnr`` has not passed. The
-table gives the figures of each run after clock tree synthesis, with the
-clock propagated and placement estimates of the parasitics.
+table gives the figures of each run after clock tree synthesis, from
+unit_report.tcl, with the clock propagated and placement estimates of the
+parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -663,12 +658,11 @@ clock propagated and placement estimates of the parasitics.
      - +48
    * - ``update_bank_link``
      - synthesis
-     - 
-     - 
-     - 
-     - 
+     -
+     -
+     -
+     -
 
-The figures come from unit_report.tcl on the clock tree result of each run.
 After global routing and its repair, the flow's reports count no setup or
 hold violation in either run. They give +125 ps setup and +50.6 ps hold slack
 (at BC) for the IPv6 group, and +563 ps setup and +29.6 ps hold slack (at WC)
@@ -701,12 +695,13 @@ hops per word, 307,200 x 60 bits in 150 rows of two fakeram7_2048x39 columns
 (300 macros). ``PNR_DEPTH`` and ``PNR_WIDTH`` change it, and the die follows.
 
 The flow is the stock OpenROAD flow for ASAP7 with the settings of ``make
-synth`` and syn/constraints.sdc. It runs through detailed routing
-and the final report, whose parasitics come from RCX extraction. The target
-then prints the worst setup slack at the WC corner and the worst hold slack at
-the BC corner, and fails when either is negative or missing. The worst paths
-of the WC and BC corners are written to ``6_pnr_paths.rpt`` next to the final
-report. The target is defined in syn/pnr.mk and is not part of CI.
+synth`` and syn/constraints.sdc. It runs through detailed routing and the
+final report, whose parasitics come from RCX extraction. The target then
+prints the worst setup slack at the WC corner and the worst hold slack at the
+BC corner, next to the worst slack between registers and macros, and fails
+when either is negative or missing. The worst paths of the WC and BC corners
+are written to ``6_pnr_paths.rpt`` next to the final report. The target is
+defined in syn/pnr.mk and is not part of CI.
 
 Floorplan
 ~~~~~~~~~
@@ -743,25 +738,25 @@ a 512 x 512 bin grid instead of the default, which for this die is 2,048 x
 
 The fakeram library gives the macro outputs a fixed delay and no drive
 strength, so a long wire from a macro breaks no slew or capacitance limit. The
-flow's design repair leaves such wires alone, and its timing repair did not
+flow's design repair leaves such wires alone, and its timing repair does not
 fix them either. After design repair we therefore add repeaters to every wire
-longer than 150 um.
+longer than 150 um (syn/pnr/long_wires.tcl).
 
-Binary row select
-~~~~~~~~~~~~~~~~~
+Row select
+~~~~~~~~~~
 
-The first ``plm_ram`` picked the word with a mux on the registered row number,
-and with that select the RAM does not meet 425 MHz. Its run, made before the
-repeaters for long wires were added, was stopped during the clock tree stage's
-timing repair, before routing. After global placement and design repair, with
-placement parasitics and an ideal clock, the worst setup slack at WC was
--3,749 ps with a TNS of -1,993 ns. The clock tree stage started its repair
-with 4,137 failing endpoints and had only brought the worst slack to -3,155 ps
-when the run was stopped.
+``plm_ram`` registers a one-hot row hit at the access (one flop per row, 150
+for the result RAM). Each row's data is ANDed with its own hit bit, and the
+word is the OR of all rows. Each hit flop drives only the gates of its own
+row, so the placer can keep it there, and the OR tree only carries data
+towards the consumer, with no select broadcast. The read still takes one
+cycle.
 
-The time goes to wire, not to the macro or the select depth. We split the
-worst path from a macro into the consumer register as follows (placement
-parasitics).
+The obvious select, a mux tree on the registered row number, does not meet
+425 MHz at this size. The time goes to wire, not to the macro or the select
+depth. The table splits its worst path from a macro into the consumer
+register after global placement and design repair (placement parasitics,
+ideal clock).
 
 .. list-table::
    :header-rows: 1
@@ -780,30 +775,17 @@ parasitics).
      - 39
 
 The macro at (1,392, 736) um and the consumer register at (725, 373) um are
-1,030 um apart, but the path travels 5,908 um. The select is a binary mux tree
-on the registered row number, so every bit of that number is broadcast to mux
-cells all over the die, and the gates of one path end up far from each other.
-At about 0.8 ps per micron of repeated wire, the path crosses the die about
-four times. The address and enable path into the macros has the same problem
-(-1,687 ps, 1,196 um apart, 4,006 um travelled), because the row decode sits
-at the centre and the chip enable of each row is built there.
+1,030 um apart, but the path travels 5,908 um. Every bit of the row number is
+broadcast to mux cells all over the die, and the gates of one path end up far
+from each other. At about 0.8 ps per micron of repeated wire, the path
+crosses the die about four times. The address and enable path into the
+macros has the same problem (-1,687 ps, 1,196 um apart, 4,006 um travelled),
+because the row decode sits at the centre and the chip enable of each row is
+built there.
 
-One-hot row select
-~~~~~~~~~~~~~~~~~~
-
-``plm_ram`` now keeps the single read cycle with another select. At the access
-it registers a one-hot row hit (one flop per row, 150 for the result RAM)
-instead of the row number. Each row's data is ANDed with its own hit bit, and
-the word is the OR of all rows. Each hit flop drives only the gates of its own
-row, so the placer can keep it there, and the OR tree only carries data
-towards the consumer, with no select broadcast. It costs no cycle and no
-change to the pipeline schedule.
-
-The select was first tried on a copy of ``plm_ram`` with the same code, in the
-same harness. It was taken through global placement (without the timing-driven
-and routability modes, to save time) and design repair, and timed as above.
-Both netlists then had extra repeaters inserted on every wire longer than
-150 um, so that the two figures compare the same repair.
+The two selects compare as follows in the same harness, after global
+placement (without the timing-driven and routability modes) and design
+repair, with repeaters on every wire longer than 150 um in both.
 
 .. list-table::
    :header-rows: 1
@@ -812,23 +794,26 @@ Both netlists then had extra repeaters inserted on every wire longer than
      - Standard cells after synthesis
      - Worst setup slack at WC (ps)
      - TNS (ns)
-   * - row number and mux tree (before)
+   * - row number and mux tree
      - 18,979
      - -3,709
      - -1,940
-   * - one-hot hit and AND-OR (now)
+   * - one-hot hit and AND-OR (plm_ram)
      - 8,066
      - +210
      - 0
 
 With the one-hot select, the worst path from a macro travels 1,755 um for a
-641 um distance, and the worst path into a macro has +299 ps. These are
-placement estimates before clock tree synthesis and routing.
+641 um distance, and the worst path into a macro has +299 ps.
 
-The same build was then taken through clock tree synthesis, with the clock
-tree stage's timing repair skipped to save time. Global routing, with its
-repair skipped as well, had not converged when it was stopped. With the
-propagated clock and placement parasitics, the figures are as follows.
+Results
+~~~~~~~
+
+No run of ``make pnr-ram`` has reached detailed routing, so the target has
+not passed. The furthest run went through clock tree synthesis with the
+clock tree stage's timing repair skipped, and its global routing, with the
+repair skipped as well, did not converge. With the propagated clock and
+placement parasitics, the figures are as follows.
 
 .. list-table::
    :header-rows: 1
@@ -854,12 +839,10 @@ since its register is clocked 598 ps after the macro. On the paths we looked
 at, the clock arrives 2.2 to 3.1 ns after the clock port. The port figures
 show this whole insertion delay, because the constraints give the logic
 outside the block an ideal clock. In the core the neighbouring stages hang on
-the same tree, so the port paths of the harness do not describe the RAM. The
-target prints the slack between registers and macros next to the worst slack
-of all paths.
+the same tree, so the port paths of the harness do not describe the RAM.
 
-If the skew cannot be brought under the margin, the fallback is a register per
-group of rows inside ``plm_ram`` (for example one per macro row of the
-floorplan) and a second cycle that ORs the group registers into the consumer.
-That adds one read cycle to every large RAM, so the lookup schedule would have
-to grow by one stage.
+The next step is the clock tree stage's repair. If the skew cannot be brought
+under the margin, the fallback is a register per group of rows inside
+``plm_ram`` (for example one per macro row of the floorplan) and a second
+cycle that ORs the group registers into the consumer. That adds one read
+cycle to every large RAM, so the lookup schedule grows by one stage.
