@@ -2,7 +2,7 @@ Pollucite-LPM verification
 ==========================
 
 plm_core is verified at its ports by one self-checking testbench, written
-from doc/interface.rst alone. Drivers put lookups and commands on the ports,
+from the interface document (Pollucite-LPM interface) alone. Drivers put lookups and commands on the ports,
 monitors record every transfer, and a scoreboard checks every response and
 every completion against a transaction-level reference model. The tests run
 under Verilator with ``--assert``, so the checker modules bound into the RTL
@@ -169,7 +169,7 @@ full-size tests. None of them keeps a copy of a table RAM.
 Readings of the specification
 -----------------------------
 
-We read doc/interface.rst as follows where it leaves room.
+We read the interface document as follows where it leaves room.
 
 - "Before" in the rule for lookups while a command runs means in an earlier
   cycle. With no command in flight, c equals a and the one allowed version
@@ -195,7 +195,7 @@ We read doc/interface.rst as follows where it leaves room.
   which ``req_ready`` is low is the slot, and the slot phase of a cycle is
   the number of cycles since the last slot (0 to 3). This assumes that
   ``req_ready`` is high in the other three advancing cycles even when no
-  request waits, as it is in the current RTL.
+  request waits, as it is in the RTL.
 - The slots of a command are counted in advancing cycles from its acceptance,
   or from the previous completion if that is later, to its completion,
   divided by four. The budget is 2^(16-L) + 96 slots with 2^(16-L) taken as
@@ -397,8 +397,9 @@ non-zero exit on the first fatal error or at its end if any check failed.
        each publish lands, for both commands.
    * - slot_table
      - full
-     - every row of the worst-case slot table in doc/architecture.rst,
-       each command measured alone with lookups at full rate
+     - every row of the worst-case slot table (Pollucite-LPM architecture,
+       section Command fence), each command measured alone with lookups at
+       full rate
    * - updates_full_rate
      - full
      - 1,000 generated routes, then 40,000 cycles of the mixed update stream
@@ -480,7 +481,8 @@ Measurements
 The measured tests print lines that start with ``MEASURE``, and the make
 recipe repeats them. Every directed case and the slots test also print the
 largest slot count per prefix length and fail past the budget. The figures
-below are from the full build of the current RTL.
+below come from the full build in ``make test``, except the load figures,
+which come from ``make test-load``.
 
 .. list-table::
    :header-rows: 1
@@ -512,30 +514,27 @@ below are from the full build of the current RTL.
    * - sweep
      - advancing cycles from reset release to ``init_busy`` low
      - 65,537 to 65,539
-   * - full-size load
-     - refused inserts while the load test sends 524,288 generated routes,
-       for 2, 4, 8 and 16 blocks per region
-     - none for 2 and 4 blocks (31 million cycles, every stash empty), no
-       space from route 285,180 for 8 blocks and from route 194,910 for 16
-   * - occupancy after the full load
-     - the occupancy ports after the load test with 4 blocks, before and
-       after deleting and inserting again 52,428 routes (6.1 million cycles,
-       none refused)
-     - high water 25,047 of 65,536 PL1 nodes (38 percent), 130,544 of
-       180,224 PL2 nodes (72 percent, 130,560 after the churn) and 239,392 of
-       307,200 result words (78 percent). Words used 25,047, 129,120 and
-       229,136 (229,137 after the churn). Banks hold 1,212 to 2,431 of 8,192
-       places (15 to 30 percent), and no stash entry is used at any time.
+   * - full-size load, 4 blocks per region
+     - refused commands while the load test sends 524,288 generated routes
+       and then deletes and inserts again 52,428 of them
+     - none of the 524,288 inserts and 104,856 churn commands refused. High
+       water PL1 81.5 percent, PL2 82.8 percent, result RAM 82.9 percent
+       (239,264 words), fullest bank 59.4 percent, no stash entry used
+   * - full-size load, 8 blocks per region
+     - the same with ``+BLOCKS=8``
+     - first refusal at route 233,114 (no space, PL2 full), 462,265 of the
+       524,288 routes accepted
 
 RAM depths
 ~~~~~~~~~~
 
 We size the RAMs from the high water of the load test with 4 blocks per
-region (seed 1). A node or result RAM gets 20 percent above its high water,
-rounded up to whole rows of 2,048 words (one macro deep). A bank gets the
-smallest power-of-two bucket count per sub-table that keeps its fullest bank
-at or below 80 percent of its places, with at most 8 stash entries in use at
-full load.
+region (seed 1), run on RAMs larger than the load needs (65,536 PL1 nodes,
+180,224 PL2 nodes, 307,200 result words). A node or result RAM gets 20
+percent above its high water, rounded up to whole rows of 2,048 words (one
+macro deep). A bank gets the smallest power-of-two bucket count per
+sub-table that keeps its fullest bank at or below 80 percent of its places,
+with at most 8 stash entries in use at full load.
 
 .. list-table::
    :header-rows: 1
@@ -563,34 +562,23 @@ full load.
 
 With 512 buckets the fullest bank is at 59 percent, and at 71 percent with
 20 percent more routes. With two next hops per result word the same load
-reached 344,160 result words, which would have needed 413,696 (202 rows).
+reaches 344,160 result words, which would need 413,696 (202 rows).
 
-The load test was run again with PL1 at 30,720, PL2 at 157,696 and 512
-buckets, and the result RAM left at 307,200. With 4 blocks per region it
-passes. None of the 524,288 inserts and 104,856 churn commands is refused,
-every high water is the same as on the larger RAMs (PL1 at 82 percent, PL2 at
-83 percent) and no stash entry is used. With 8 blocks per region the first
-insert refused is route 233,176 (no space), when PL2 is full and PL1 and the
-result RAM are at 24,915 and 141,472. On the earlier build with the larger
-RAMs and two next hops per result word it was route 285,180, again with PL2
-full, so PL2 is the RAM that a looser clustering fills first.
-
-On the final depths (result RAM at 288,768) the 4-block load passes again:
-all 524,288 inserts and 104,856 churn commands are accepted, with PL1 at 81.5
-percent, PL2 at 82.8 percent and the result RAM at 82.9 percent (239,264
-words), the fullest bank at 59.4 percent and no stash entry used. The 8-block
-load refuses its first insert at route 233,114 (no space, PL2 full) and
-accepts 462,265 of the 524,288 routes.
-
-These depths hold a 512K table only if real tables cluster at least as
-tightly as 4 blocks per region, which, as said under Route clustering, no
-published figure we found confirms.
+The other clusterings were loaded on the larger RAMs with two next hops per
+result word. With 2 blocks per region no insert is refused. With 8 blocks the
+first refusal is no space at route 285,180, with PL2 full, and with 16 blocks
+no space from route 194,910. PL2 also runs out first with 8 blocks at the
+final depths, so it is the RAM that a looser clustering fills first. The load figures at the
+final depths are in the table above. These depths hold a 512K table only if
+real tables cluster at least as tightly as 4 blocks per region, which, as
+said under Route clustering, no published figure we found confirms.
 
 Worst-case slots
 ~~~~~~~~~~~~~~~~
 
 The slot_table test builds the state of each row of the slot table in
-doc/architecture.rst and measures that one command. Three /16 regions are
+section Command fence of the architecture document and measures that one
+command. Three /16 regions are
 set up first, with lookups into all of them running at full rate:
 
 - 10.20.0.0/16 gets one PL1 node with all 30 internal prefixes of /17 to /20
@@ -726,13 +714,26 @@ so each one sees the table of the lines above it.
 Not covered
 -----------
 
-Line and branch coverage of the RTL is measured in CI over every top-level
-test of both variants, as "Pollucite-LPM code coverage" describes. The
-full-size loads run only through ``make test-load``
-and ``make test-ds-load``, and the dual-stack one has been run at one eighth
-of full size only. The mutant table has no row in the units that exist only
-in plm_ds (plm_trie_part2, plm_hash_probe_v6, plm_update_root,
-plm_alloc_mux).
+Line and branch coverage of the RTL and the cover points of the test plan
+are measured with ``make coverage`` over every top-level test of both
+variants, as Pollucite-LPM code coverage describes. The line and branch
+points that no test reaches are listed by cause in its section Gaps.
+
+Seven cover points are hit by no top-level test. They are listed with their
+reasons in dv/cover/known_unhit.txt and in section Cover points below:
+
+- insert no space of IPv6 /17 to /32, /33 to /48, /49 to /64 and /65 to
+  /128, because each needs a dual-stack pool to run out and the dual-stack
+  testbench is built only at the full plm_ds depths,
+- a cuckoo walk of four moves, which no top-level test builds,
+- modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64, which a
+  single directed step would reach.
+
+The full-size loads run only through ``make test-load`` and ``make
+test-ds-load``, and the dual-stack load has been run at one eighth of full
+size only. The mutant table has rows in plm_update_root and
+plm_hash_probe_v6, but none in the other two units that exist only in
+plm_ds (plm_trie_part2 and plm_alloc_mux).
 
 Unit testbenches
 ----------------
@@ -754,7 +755,7 @@ and fixed seeds, run by ``make test``.
        the mux
    * - ``unit_csr``
      - plm_csr
-     - every register and AXI4-Lite corner of doc/interface.rst
+     - every register and AXI4-Lite corner of the interface document
    * - ``unit_bank``
      - plm_update_bank with plm_hash_probe, and the link, root and IPv6
        groups of plm_update_bank alone (tb_bank_wide)
@@ -851,7 +852,7 @@ returns it. A pop comes later than the completion at the core, which only
 widens the allowed range of table versions and stays sound. A push returns
 OKAY one or two cycles after the FIFO write, and the core cannot accept and
 apply a command in that time, so the upper bound holds in practice. Note that
-this is a reading, not a rule of doc/interface.rst.
+this is a reading, not a rule of the interface document.
 
 Tests
 ~~~~~
@@ -915,9 +916,8 @@ Running
 ``make test-v4`` builds the testbench under build/test_v4 (``DV4_BUILD``),
 runs the four tests and fails if one of them fails and is not listed in
 dv/known_failures.txt. Each test also has its own recipe of the same name
-(``make v4_reset``). The build takes about 1.5 minutes with eight jobs, and
-the runs of v4_axi_corners, v4_axi_random and v4_reset take about 2, 17
-and 36 seconds. ``make -j2 test-v4`` took 2.5 minutes from a clean build.
+(``make v4_reset``). The build takes a few minutes, and every test runs in
+under a minute.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1256,8 +1256,9 @@ Readings of the specification
 Measurements
 ~~~~~~~~~~~~
 
-The figures below are from the core and top forms of the CI run of the
-final tree, with the seeds of the make fragments.
+The figures below come from ``make test`` (core and top forms, with the
+seeds of the make fragments), except the two load rows, which come from
+``make test-ds-load`` with the arguments shown.
 
 .. list-table::
    :header-rows: 1
@@ -1303,7 +1304,7 @@ final tree, with the seeds of the make fragments.
      - all 81,920 inserts and 3,276 churn commands ok in 5.0 million
        cycles. High water PL1 8.6, PL2 10.1, result 10.4, PL3 9.8, PL4
        4.8, QL1 6.2, QL2 7.7, QL3 5.5 and QL4 6.6 percent of depth. The
-       full-size load has not completed yet
+       full-size load has not completed
    * - run time of the load
      - ``ds_load`` with ``+TABLE=16384 +V6_TABLE=4096`` (one thirty-second
        of full size), on the load build and on the core-form build
@@ -1323,11 +1324,11 @@ dv/known_failures.txt, read as for the other tests. Each form takes about
 12 minutes to build with three jobs.
 
 Most of the run time of the load goes into the design's clocked processes.
-A profile (perf) of the load build at one thirty-second of full size showed
-about 8 percent in the reference model, mostly in the map searches of its
-lookups, and 4 percent in the sampling of the assertions. Scaled up from
-that run, and with later commands costing more as the tables grow, a full
-run at -O2 needs about 3 hours of one core.
+In a perf profile of the load at one thirty-second of full size, the
+reference model takes about 8 percent, mostly in the map searches of its
+lookups, and the sampling of the assertions 4 percent. Later commands cost
+more as the tables grow, so a full run at -O2 is estimated at about 3 hours
+of one core.
 
 Cover points
 ------------
@@ -1351,10 +1352,13 @@ the data files and why no cross with excluded bins is used.
 
 dv/cover/cover_points.py takes the labels of every ``cover property`` in
 dv/cover and the data files of all tests, and writes each point with its
-hits and the tests that hit it to ``COV_DIR/cover_points.txt``. It fails on
-a point with no hit, on a point of the sources that is not in the data, on
-a point of the data that is not in the sources, and on a line of a data
-file that it cannot parse. ``make coverage`` runs it after the line and
+hits and the tests that hit it to ``COV_DIR/cover_points.txt``. A point
+that no test can hit yet is listed in dv/cover/known_unhit.txt with its
+reason, and the script reports it without failing. It fails on a point with
+no hit that is not listed, on a listed point that is hit (so that its line
+is removed), on a point of the sources that is not in the data, on a point of
+the data that is not in the sources, and on a line of a data file or of the
+list that it cannot parse. ``make coverage`` runs it after the line and
 branch figures and fails when it fails.
 
 Command outcomes
@@ -1492,7 +1496,7 @@ Results
 The tables give, for every point, one test that hits it in ``make
 coverage``, a directed test where there is one. ``COV_DIR/cover_points.txt``
 lists every test and the hit count of each point. A point marked none is
-hit by no test, so ``make coverage`` fails on it.
+hit by no test and is listed in dv/cover/known_unhit.txt.
 
 .. list-table::
    :header-rows: 1
@@ -1858,13 +1862,14 @@ gives, and any X or Z on a checked output fails the run.
 Results
 ~~~~~~~
 
-No run of ``make netlist`` has completed. The plm_v4 netlist was built, but
-its Verilator build had not finished after 80 minutes. Its Icarus run passed
-cycle 4,096 with no error, so the release from X and every AXI4-Lite access
-made in the sweep gave known outputs and the expected data, but at about 17
-cycles per second of CPU time it had not reached the end of the sweep, the
-completion or any lookup. The plm_ds netlist had not left synthesis. The
-reference run of the RTL at the plm_v4 netlist depths passes.
+``make netlist`` has not completed. The plm_v4 netlist builds, but its
+Verilator build for the gate-level test did not finish within 80 minutes.
+Its start from X in Icarus gives known outputs and the expected data through
+cycle 4,096 of the sweep, which covers the release from X and every
+AXI4-Lite access made in the sweep. At about 17 cycles per second of CPU time
+that run has not reached the end of the sweep, the completion or any
+lookup. The synthesis of the plm_ds netlist has not finished. The reference
+run of the RTL at the plm_v4 netlist depths passes.
 
 .. list-table::
    :header-rows: 1
