@@ -159,16 +159,16 @@ run of the current RTL. The others were measured as stated.
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
 | Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete; the worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
-| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 81.5%, PL2 82.8%, result 82.9%; banks at most 59.4% full, stashes empty. The same figures before and after the dual-stack changes (last run on the tree before the link counts left the QL1 bucket) | `make test-load` |
-| The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full); 462,265 of 524,288 accepted. Measured before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
+| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 81.5%, PL2 82.8%, result 82.9%; banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
+| The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | not completed (known issues). At one eighth of full size all 81,920 inserts and 3,276 churn commands succeed, no RAM above 10.4% of its depth | `make test-ds-load` (`DSL_PLUSARGS="+TABLE=65536 +V6_TABLE=16384"` for the reduced run) |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines, 97.6% branches over the 41 top-level tests (25 plm_core, 4 plm_v4, 9 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit; the other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
-| Synthesis, full-size plm_core | | plm_v4: 208,435 cells including 788 macros (result RAM 282), on the tree before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the tree before the link counts left the QL1 bucket; their RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +802 ps (same tree as its size); plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), the plm_ds figure on the same earlier tree as its size | `make synth`, `make synth VARIANT=ds` |
-| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (doc/synthesis.rst) | `make pnr` |
-| Result RAM alone after placement and routing, slow corner | at least 0 | missed: no run reached routing. After placement -3,709 ps with the old mux select and +210 ps with the one-hot select now in plm_ram; after clock tree synthesis (its repair skipped) -256 ps on the read path and -344 ps setup, -355 ps hold over all register paths (doc/synthesis.rst) | `make pnr-ram` |
+| Synthesis, full-size plm_core | | plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
+| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
+| Result RAM alone after placement and routing, slow corner | at least 0 | missed: no run reached routing. After placement -3,709 ps with a row-number mux select and +210 ps with the one-hot select of plm_ram, after clock tree synthesis (its repair skipped) -256 ps on the read path and -344 ps setup, -355 ps hold over all register paths (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 14 (12 with a free advance) | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 13.4 M states; IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
@@ -176,25 +176,27 @@ run of the current RTL. The others were measured as stated.
 
 ## Known issues
 
-- `v6_merge_budget` rebuilds the worst IPv6 insert of the dual-stack review, but it cannot force four cuckoo moves on the /61: it fills both of the route's buckets in each sub-table, and the route went to the stash in two rows and into a bucket in one. That the freed blocks merge up to the largest class is inferred from the pools' high-water pointers; no port shows a merge.
-- The full-size dual-stack load (`make test-ds-load`, 524,288 IPv4 and 131,072 IPv6 routes) has never completed. It runs on a build of its own with the C++ at -O2, which takes the load at one thirty-second of full size through in 290 seconds of CPU against 432 seconds on the -Os build of the core form ("Pollucite-LPM verification", Dual-stack tests, Measurements). Later commands cost more as the table grows, so a full run needs about 3 hours of one core. One full run on the -O2 build, sharing a heavily loaded machine, had sent 98,304 of its commands with no error in its log when it was stopped. At one eighth of full size every command succeeds and no RAM passes 10.4% of its depth. The plm_ds depths of PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks are planning figures, not set from a load.
-- The plm_ds depths are set in plm_ds_pkg, but the dual-stack testbench still states them itself: the core form passes its own PL1, PL2 and result depths to plm_core and leaves the other RAMs at the core defaults, and the occupancy reports carry their own depth list. A depth change in plm_ds_pkg must be repeated there until the testbench reads the package.
-- plm_ds was synthesized and timed only on the tree before the link counts left the QL1 bucket (doc/synthesis.rst), so the figures do not include the count RAM (32 macros) or the later changes of plm_update_root, plm_update_trie and the trie levels. Its IPv6 probe held more logic than all of plm_v4: 21 banks with a 16-entry stash each, every stash entry compared with the full key twice (since then once, see doc/synthesis.rst), and the bucket words held in two registers (the bank's and plm_ram's hold register). A smaller stash for the IPv6, root and link groups is a capacity decision that has not been taken. The synthesis takes about 2 hours, 80 minutes of it in ABC.
-- The largest RAM misses 425 MHz in layout, after two attempts. With the old row-number mux select the placement estimate was -3,709 ps at the slow corner, because the select bits were broadcast to mux cells all over the die. plm_ram now uses a one-hot row hit with an AND-OR select: +210 ps after placement, but -256 ps on the read path after clock tree synthesis (run without the clock tree repair), because the clock reaches the macros 568 ps after the consumer register, and -344 ps setup and -355 ps hold over all register paths. No run reached detailed routing (global routing had not converged after 25 minutes), so `make pnr-ram` has never completed and would fail. The harness ports also fail against an ideal outside clock. The next step is the clock tree repair, and if that is not enough, a register per group of rows inside plm_ram, which adds one read cycle to every large RAM and one stage to the schedule. No RAM other than the result RAM has been placed.
-- `make pnr` has not passed. No unit run has finished detailed routing, and only the IPv6 group of plm_update_bank and plm_csr have passed global routing (+125 ps and +563 ps setup slack, no violation counted). The link group of plm_update_bank has 87,810 cells after synthesis, the largest run, and it has only been synthesized. The other runs of the harness have not been started, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run yet (doc/synthesis.rst).
-- Full-size capacity of plm_v4 rests on how the generator clusters routes. The RAM depths come from the load with 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (doc/verification.rst, Route clustering). With 8 blocks per region PL2 runs out before 512K routes (see the results table).
-- Coverage gaps (doc/coverage.rst). Not reached at the top level: link deletes and modifies of absent routes, a failed QL1 allocation and full root or link banks in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks. Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run unreached (doc/coverage.rst). The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux.
-- The hold-back rule is proved by k-induction for both allocators, but block ownership, which rests on the free lists in the RAMs, is bounded at small sizes: depth 20 (18 with a free advance) in plm_v4 and 14 (12 with a free advance) in plm_ds, shorter than the 28-cycle lookup depth of plm_ds. No liveness property is proved (doc/formal.rst).
-- That a delete never answers no space rests on the reserve blocks. It is argued and tested at small sizes (`nospace`), not proved.
-- plm_update_trie.sv is 789 lines (686 of code) after its plan and block logic moved into plm_update_trie_plan and plm_update_trie_blocks, still past the house guide of about 600 lines; most of the rest is declarations and the two instance port lists.
-- The top-level testbench builds compile in parallel. Every test is its own statement of the initial block of its top, the longest AXI and reset tests run in parts, and Verilator splits the initial block and the large functions of the design (`--output-split-cfuncs 3000`) over many C++ files. The largest function left is the chunk of `v6_merge_budget`, about 39,000 lines of C++, whose steps share their variables, so the dual-stack core build still waits on one file. `v6_same_path` alone runs about 9 minutes.
-- The CI command misses its time targets. On a clean clone with an empty HOME, the test command (lint, elab, test, formal, mutants and coverage) passed in 64 minutes 43 seconds on an 8-core machine that other jobs kept at a load average of 13 to 16, against the half hour aimed at. It used 242 minutes of CPU (13,961 s user, 570 s system), so a 2-core machine needs at least about two hours, at or past the 120-minute CI limit. A run restricted to two cores was stopped after 50 minutes, before any top-level test had started. Neither figure was taken on an idle machine. Most of the CPU goes into the five top-level bench builds (now with coverage), the testbench lint, the twelve proof tasks and the mutant rebuilds.
-- `make formal` has grown from five proof tasks to twelve, about 20 minutes of CPU in all, the two plm_v4 ownership tasks the longest at about 4 minutes each.
+- plm_ds has not been shown to hold its full table of 512K IPv4 and 128K IPv6 routes, because `make test-ds-load` needs about 3 hours of one core and has never run to the end. At one eighth of full size every command succeeds and no RAM passes 10.4% of its depth, and the depths of PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks are planning figures, not set from a load.
+- plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
+- A depth changed in plm_ds_pkg must also be changed in the dual-stack testbench, because its core form passes its own PL1, PL2 and result depths to plm_core and its occupancy reports carry their own depth list.
+- The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
+- The result RAM has not been shown to meet 425 MHz after placement and routing, because no run of `make pnr-ram` has reached detailed routing, and after clock tree synthesis its read path has -256 ps of setup slack because the clock reaches the macros 568 ps after the consumer register. The next step is the clock tree repair, and the fallback is a register per group of rows in plm_ram, which adds one read cycle to every large RAM and one stage to the schedule.
+- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units).
+- No netlist has been simulated up to a lookup, because `make netlist` has never completed: the plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis. The X check must run through the whole initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) before the first lookup is accepted.
+- Seven cover points of the test plan are hit by no top-level test, so their outcomes are shown only in unit tests or not at all: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths, a cuckoo walk of four moves, and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64. They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
+- A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
+- The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux, so the tests of those two units have not been shown to catch a planted fault.
+- Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 14 (12) in plm_ds, shorter than the 28-cycle lookup depth of plm_ds, because the free lists live in the RAMs where induction cannot reach them. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
+- A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
+- The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
+- An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
+- The bound checkers of the bank, expansion, segment, FIFO and register units see only part of their unit's state, so some faults pass them. The segment checker remembers the last write to 64 addresses of each RAM and its slot-read property never applies to the prefix RAM, the bank checker compares the stash only with the buckets that a probe reads, and the register checker takes the interrupt from the IRQ_STATUS and IRQ_ENABLE flops, which restates the line that drives it.
+- The CI command takes longer than the half hour aimed at, 64 minutes 43 seconds and 242 minutes of CPU on an 8-core machine shared with other jobs, so a 2-core machine needs about two hours, at or past the 120-minute CI limit. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
+- `make formal` runs twelve proof tasks, about 20 minutes of CPU in all, because every proof has a plm_v4 and a plm_ds task. The two plm_v4 ownership tasks are the longest at about 4 minutes each.
+- The dual-stack core testbench build waits on one large C++ file, because the steps of `v6_merge_budget` share their variables and Verilator keeps them in one function of about 39,000 lines. `v6_same_path` alone runs about 9 minutes.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
-- `random` and `drain_empty` get no-space refusals in the small build, so the mutant rows that name them run on the full-size build.
-- M28, the reset value of a bank candidate flop, is waived as equivalent with its reason in `dv/mutants/waivers.tsv`.
-- The checkers of the bank, expansion, segment, FIFO and register units judge their units from the ports against small models (verification document, Checkers), but they see only part of the state. The segment checker remembers the last write to 64 addresses of each RAM, so most lookups of a large table go unchecked there, and because no unit reads the prefix RAM through its slot port, its slot-read property on that RAM never applies. The bank checker compares the stash only with the buckets that a probe reads, never with the whole table. The register checker still takes the interrupt from the IRQ_STATUS and IRQ_ENABLE flops, which restates the line that drives it.
-- An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold. The documents state this; the unit bank test counts such early ends.
-- Cover points that no test hits, listed with their reasons in `dv/cover/known_unhit.txt` so that `make coverage` reports them without failing, and fails if one of them is hit or another point is not (Pollucite-LPM verification, section Cover points): insert no space of IPv6 /17 to /32, /33 to /48, /49 to /64 and /65 to /128, which need a dual-stack pool to run out and the dual-stack testbench is only built at full depths, a cuckoo walk of four moves, which no top-level test makes (`bank_fill` reaches one move, `v6_merge_budget` three; `unit_bank` counts moves at the unit's ports), and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64, which a directed step would reach but no test has yet.
-- `make netlist` has never completed. The reduced-size plm_v4 netlist (241,413 cells) builds, but its Verilator build had not finished after 80 minutes, its Icarus run passed reset and the AXI4-Lite accesses of the sweep with no X but had only reached cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist had not left synthesis. The X check must run through the whole initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) before the first lookup is accepted.
-- The Murphi model of the IPv6 root entry and link slots covers one /32 with five lengths above /64. A run with two /32s did not finish (8 M states in 25 minutes). It shows that the two documented link write orders are not needed for the answer rule: either can be reversed and the model still passes. Nothing in the project installs rumur; it comes from Debian's package.
+- The mutant rows that name `random` or `drain_empty` run on the full-size build, because those tests get no-space refusals in the small build.
+- Mutant M28, the reset value of a bank candidate flop, is waived as equivalent, with its reason in `dv/mutants/waivers.tsv`.
+- plm_update_trie.sv is 789 lines (686 of code), past the house guide of about 600 lines, because most of what is left after plm_update_trie_plan and plm_update_trie_blocks is declarations and the two instance port lists.
+- The Murphi model of the IPv6 root entry and link slots covers one /32 with five lengths above /64, because a run with two /32s did not finish (8 M states in 25 minutes). The model still passes with either of the two documented link write orders reversed, so it does not show that those orders are needed.
+- `make model` needs rumur, which nothing in the project installs. It comes from Debian's package of the same name.
