@@ -103,12 +103,11 @@ Results
      - all covers reached by step 10
      - 165 s
 
-CPU times are those sby reports for each task in one run of the ``formal``
-target, except the plm_ds ownership task with the advance held high, which
-was deepened from 12 to 14 cycles afterwards and run again alone. Each task
-runs on one core. With a free advance, 14 cycles took 376 s, so that task
-stays at 12. The whole target took 35 minutes of elapsed
-time with three jobs on a shared 8-core machine, the simulation included.
+CPU times are those sby reports for each task of the ``formal`` target, and
+each task runs on one core. The plm_ds ownership task with a free advance
+stays at 12 cycles, because 14 cycles take 376 s. The whole target, the
+simulation included, takes about 35 minutes of elapsed time with three
+jobs.
 
 Response order and latency
 --------------------------
@@ -164,10 +163,10 @@ every stage holds the sequence number of the retire count plus the valid
 stages ahead of it, and that the output buffer holds two entries minus the
 advance. The count of valid stages ahead is built as one running sum from
 the push stage back, because with a separate sum per stage the plm_ds
-induction step had not finished after eight minutes. With these, bitwuzla closes the induction at
-depth 4 for both builds. Note that yices and boolector did not finish the
-plm_v4 induction step within ten minutes, and abc pdr did not converge on the
-same properties in five.
+induction step does not finish within eight minutes. With these, bitwuzla
+closes the induction at depth 4 for both builds. Note that yices and
+boolector do not finish the plm_v4 induction step within ten minutes, and
+abc pdr does not converge on the same properties in five.
 
 Hold-back and block ownership
 -----------------------------
@@ -243,7 +242,7 @@ The ownership assertions (a_not_live, a_not_pending_free, a_not_watched and
 a_in_range) are therefore left out of the queue tasks and proved bounded from
 reset. The bounded and cover tasks leave the helper assertions out, because
 only the induction needs them. Bitwuzla closes both queue inductions at depth
-4, while abc pdr had not converged on the plm_ds queue task after seven
+4, while abc pdr does not converge on the plm_ds queue task within seven
 minutes.
 
 The cover tasks show that the depths are meaningful. In both builds a block
@@ -306,7 +305,7 @@ What the proofs leave out
   candidates are free, and in plm_v4 only the miss of a family 1 request is
   checked. In plm_ds no part of the value is checked, not even that each
   family takes only its own candidates. Response values are the job of the
-  testbench in doc/verification.rst.
+  testbench (Pollucite-LPM verification).
 - The response proof holds ``rst_n`` high after the first cycle.
 - Block ownership is bounded. It shows no violation within 20 cycles of reset
   with the advance held high and 18 with a free advance in plm_v4, and within

@@ -382,8 +382,8 @@ What the root model leaves out
   allocator, and one /32 that releases its node and creates it again
   already reuses the block. A run with two /32s, two QL1 blocks and one
   route per length (``NETS``, ``BLOCKS`` and ``ROUTES`` at the top of the
-  file) reached 8 million states in 25 minutes on the shared machine
-  without an error, but did not finish, so it is not part of the recipe.
+  file) reaches 8 million states in 25 minutes without an error but does
+  not finish, so it is not part of the recipe.
 - Link modify and next hops, which are single writes with nothing to
   order.
 - IPv4, part one of IPv6, and a QL1 allocation that finds no block.
@@ -391,13 +391,10 @@ What the root model leaves out
 Results
 -------
 
-All three models were run with the make recipe and explored their whole
-state space without an error. The first two give the same state and rule
-counts as in their earlier run. The check times below are from a run on 3
-threads (``MODEL_THREADS=3``) on a machine shared with other jobs. The
-earlier run of the first two on 8 threads took 31 s and 58 s, and the whole
-recipe about two minutes. On the shared machine the recipe took 26 minutes,
-compiles included.
+``make model`` explores the whole state space of all three models without
+an error. The check times below are from a run on 3 threads
+(``MODEL_THREADS=3``), and they vary with the load of the machine. On 8
+threads the first two check in 31 s and 58 s.
 
 .. list-table::
    :header-rows: 1
