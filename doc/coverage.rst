@@ -216,18 +216,9 @@ tests.
      - 606/635 (95.4%)
      - 759/778 (97.6%)
 
-The waivers exclude 54 line points and 8 branch points.
-
-The plm_v4 figures before the dual-stack changes were 366/380
-(96.3%) lines and 483/488 (99.0%) branches over all 25 plm_core tests, and the
-plm_v4-only run of the dual-stack tree gave 408/475 (85.9%) lines and 528/562
-(94.0%) branches.
-
-The IPv6 RAM selects of plm_update_access, the IPv6 dispatch of
-plm_update_engine and every line of plm_hash_probe_v6 are now reached.
-
-Of the points still missed, 22 sit on a line whose arm is a ``return``,
-which Verilator does not count.
+The waivers exclude 54 line points and 8 branch points. Of the points
+missed, 22 sit on a line whose arm is a ``return``, which Verilator does not
+count.
 
 Gaps
 ----
@@ -242,30 +233,26 @@ tests do not reach, grouped by cause, and whether a test can reach it.
      - What is missed
      - Reachable by
    * - plm_update_root.sv, link command
-     - a link delete or modify of a length that the root entry does not
-       list, a link delete whose prefix is absent under a listed length, and
-       a link modify whose prefix is absent (``ST_NOT_FOUND`` from
-       ``S_SLOT_PICK``, ``S_LINK_FIND`` and ``S_LINK_MODIFY``)
+     - a link delete whose prefix is absent under a listed length, and a
+       link modify whose prefix is absent (``ST_NOT_FOUND`` from
+       ``S_LINK_FIND`` and ``S_LINK_MODIFY``)
      - A directed step in ``v6_link_keep``: with a /48 and an /80 under one
-       /32, delete and modify a /72 and a second /80 of that /32, each
-       expected to give not found with nothing changed. ``v6_mixed`` draws
-       its deletes and modifies from live routes, so it does not hit these.
-   * - plm_update_root.sv and plm_update_engine.sv, root entry creation
-     - the QL1 allocation failing (``ST_NO_SPACE``), the root hash full
-       (``ST_BANK_FULL`` and the immediate free of the new node), and the
-       engine completing a part-two insert whose ``ROOT_ENSURE`` failed
-     - A new test, for example ``v6_root_full``: the root hash index is
-       linear in the /32 (H3), so the testbench can pick, with
-       ``bank_hash`` of ``GROUP_ROOT``, more /32s than a bucket pair and its
-       stash hold that all fall into the same two buckets, insert a /48
-       under each, and expect bank full with the table unchanged. QL1
-       exhaustion needs 32,768 /32s at full size, so it needs a small
-       dual-stack build with a reduced ``QL1_DEPTH``.
+       /32, delete and modify a second /80 of that /32, each expected to
+       give not found with nothing changed. ``v6_mixed`` draws its deletes
+       and modifies from live routes, and ``v6_root_full`` deletes and
+       modifies only lengths that the root entry does not list
+       (``S_SLOT_PICK``), so neither hits these.
+   * - plm_update_root.sv, root entry creation
+     - the QL1 allocation failing (``ST_NO_SPACE``)
+     - QL1 exhaustion needs 32,768 /32s at full size, so it needs a small
+       dual-stack build with a reduced ``QL1_DEPTH``. The root hash full
+       case of the same step (``ST_BANK_FULL`` and the immediate free of
+       the new node) is reached by ``v6_root_full``.
    * - plm_update_root.sv, link bank full
      - ``link_bank_op.full`` on a link insert, with and without a root
        entry created by the same command
-     - The same construction on a link bank: /80s under one /32 whose link
-       keys collide in both sub-tables of their slot's bank. For the variant
+     - The construction of ``v6_root_full`` on a link bank: /80s under one
+       /32 whose link keys collide in both sub-tables of their slot's bank. For the variant
        with a new root entry, the colliding entries come from other /32s.
    * - plm_update_root.sv, unreachable
      - ``bad_command`` (plm_update_engine sends ``ROOT_LINK`` only for IPv6
@@ -288,10 +275,11 @@ tests do not reach, grouped by cause, and whether a test can reach it.
      - ``level_ram``, ``block_class``, ``result_lane`` and ``h3_row``
      - Reached, but their arms end in ``return`` and Verilator does not
        count them (see above).
-   * - plm_pkg.sv, ``bank_hash``
-     - nothing now
-     - No RTL unit calls it, but ``v6_merge_budget`` does from the
-       testbench, which reaches it.
+   * - plm_hash_bank.sv, ``prefix_mask``
+     - the function body
+     - Unreachable: it only sets the localparam ``PREFIX_MASK``, so it runs
+       at elaboration. It wants a waiver like the table builders of
+       plm_pkg.
    * - plm_trie_part2.sv, ``level_issue`` and ``level_depth``
      - both functions
      - Unreachable: they only set localparams and generate conditions. They
