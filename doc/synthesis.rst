@@ -377,8 +377,9 @@ Run time
 ~~~~~~~~
 
 No Yosys pass stalls. The time goes to ABC, which maps the whole flat netlist
-in one call. The times below are wall-clock and depend on the machine, so
-they are only a guide.
+in one call. The plm_ds column comes from ``make synth VARIANT=ds``, and the
+probe alone was run through the same flow steps by hand. The times are
+wall-clock and depend on the machine, so they are only a guide.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +411,7 @@ flat netlist.
 
 To see which ABC commands take the time, the probe's netlist was mapped with
 the flow's script (abc_speed.script) and ABC's ``time`` command after every
-step.
+step, outside any make target.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +446,8 @@ and the probe alone, with 248K gates, takes 32 minutes.
 Two changes would make the run shorter, and neither has been made.
 
 - In the flow, ``SYNTH_HIERARCHICAL = 1`` lets ABC map every module above
-  1,000 NAND2 equivalents on its own. The probe alone then takes 19 instead
+  1,000 NAND2 equivalents on its own. The figures below come from runs of
+  the plm_ds configuration with that setting added by hand. The probe alone then takes 19 instead
   of 32 minutes in ABC, with 392,984 instead of 390,469 cells. The whole of
   plm_ds takes 54 instead of 108 minutes for the synthesis step (35 minutes
   in ABC), with 910,895 instead of 875,890 cells, the same area within 0.1%,

@@ -157,14 +157,14 @@ run of the current RTL. The others were measured as stated.
 | Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds | `make test` (updates_full_rate, ds_full_rate) |
 | Updates per second on the generated stream | at least 1 M at 425 MHz | 6.60 M (plm_v4) and 6.58 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
-| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete; the worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
+| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete. The worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
-| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected; high water PL1 81.5%, PL2 82.8%, result 82.9%; banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
+| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | not completed (known issues). At one eighth of full size all 81,920 inserts and 3,276 churn commands succeed, no RAM above 10.4% of its depth | `make test-ds-load` (`DSL_PLUSARGS="+TABLE=65536 +V6_TABLE=16384"` for the reduced run) |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines, 97.6% branches over the 41 top-level tests (25 plm_core, 4 plm_v4, 9 dual-stack core, 3 plm_ds top) | `make coverage` |
-| Cover points of the test plan | every point hit | 78 of 85 hit; the other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 78 of 85 hit. The other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
@@ -172,7 +172,7 @@ run of the current RTL. The others were measured as stated.
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 14 (12 with a free advance) | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 13.4 M states; IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
-| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28); the six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches | `make mutants` |
+| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28). The six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches | `make mutants` |
 
 ## Known issues
 
@@ -182,7 +182,7 @@ run of the current RTL. The others were measured as stated.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
 - The result RAM has not been shown to meet 425 MHz after placement and routing, because no run of `make pnr-ram` has reached detailed routing, and after clock tree synthesis its read path has -256 ps of setup slack because the clock reaches the macros 568 ps after the consumer register. The next step is the clock tree repair, and the fallback is a register per group of rows in plm_ram, which adds one read cycle to every large RAM and one stage to the schedule.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units).
-- No netlist has been simulated up to a lookup, because `make netlist` has never completed: the plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis. The X check must run through the whole initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) before the first lookup is accepted.
+- No netlist has been simulated up to a lookup, because `make netlist` has never completed, so a synthesis fault or an unknown value that shows only after the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis.
 - Seven cover points of the test plan are hit by no top-level test, so their outcomes are shown only in unit tests or not at all: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths, a cuckoo walk of four moves, and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64. They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux, so the tests of those two units have not been shown to catch a planted fault.
