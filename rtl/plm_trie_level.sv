@@ -1,14 +1,15 @@
-// One stride-4 level of the trie walk. The node word arrives one stage after
-// the read is issued and is registered, the mask stage finds the deepest
-// internal match, the child bit and the hash bits on the key's path and counts
-// the bitmap bits below them in pieces, and the add stage turns the pieces into
-// the child pointer and the result word and lane. The level keeps the deeper of
-// its own match and the one handed down from the level above, so the last level
-// holds the deepest match of the whole walk.
+// One stride-4 level of the trie walk. The node sits in the RAM's output
+// registers LATENCY stages after the read is issued, and the mask stage uses it
+// there to find the deepest internal match, the child bit and the hash bits on
+// the key's path and to count the bitmap bits below them in pieces. The add
+// stage turns the pieces into the child pointer and the result word and lane.
+// The level keeps the deeper of its own match and the one handed down from the
+// level above, so the last level holds the deepest match of the whole walk.
 module plm_trie_level
   import plm_pkg::*;
 #(
-    parameter int unsigned BASE_LEN = SEG_BITS
+    parameter int unsigned BASE_LEN = SEG_BITS,
+    parameter int unsigned LATENCY  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,7 @@ module plm_trie_level
     input logic [    RES_PTR_W-1:0] prior_addr,
     input logic [RESULT_LANE_W-1:0] prior_lane,
 
-    // Data stage, straight from the RAM
+    // Mask stage, straight from the RAM
     // verilator lint_off UNUSEDSIGNAL
     // The pad bits of a node are always zero and are not looked at.
     input node_t node,
@@ -63,22 +64,21 @@ module plm_trie_level
     return COUNT_W'(octets[0]) + COUNT_W'(octets[1]);
   endfunction
 
+  if (LATENCY < 1) begin : g_latency_error
+    $error("plm_trie_level: the node RAM latency must be at least one advance");
+  end
+
   match_t                                prior;
 
-  // Data stage
-  logic                                  data_read;
-  logic   [     STRIDE-1:0]              data_nibble;
-  match_t                                data_prior;
+  // Issue to mask stage
+  logic   [      LATENCY:1]              wait_read;
+  logic   [      LATENCY:1][ STRIDE-1:0] wait_nibble;
+  match_t [      LATENCY:1]              wait_prior;
 
   // Mask stage
   logic                                  mask_read;
   logic   [     STRIDE-1:0]              mask_nibble;
   match_t                                mask_prior;
-  logic   [   INT_BM_W-1:0]              mask_int_bm;
-  logic   [   EXT_BM_W-1:0]              mask_ext_bm;
-  logic   [  HASH_BM_W-1:0]              mask_hash_bm;
-  logic   [CHILD_PTR_W-1:0]              mask_child_ptr;
-  logic   [  RES_PTR_W-1:0]              mask_result_ptr;
 
   logic   [     STRIDE-1:0]              int_hit;
   logic   [     STRIDE-1:0]              hash_hit;
@@ -106,53 +106,47 @@ module plm_trie_level
 
   assign prior = '{hit: prior_hit, len: prior_len, addr: prior_addr, lane: prior_lane};
 
+  assign mask_read = wait_read[LATENCY];
+  assign mask_nibble = wait_nibble[LATENCY];
+  assign mask_prior = wait_prior[LATENCY];
+
   // Control flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_read <= 1'b0;
-      mask_read <= 1'b0;
+      wait_read <= '0;
       add_hit <= 1'b0;
       add_child <= 1'b0;
       path_hash <= '0;
       child_read <= 1'b0;
-      data_prior <= '0;
-      mask_prior <= '0;
+      wait_prior <= '0;
       add_prior <= '0;
       match <= '0;
     end else if (pipe.advance) begin
-      data_read <= read;
-      mask_read <= data_read;
+      wait_read[1] <= read;
+      for (int s = 2; s <= LATENCY; s++) wait_read[s] <= wait_read[s-1];
       add_hit <= mask_read && |int_hit;
-      add_child <= mask_read && mask_ext_bm[mask_nibble];
+      add_child <= mask_read && node.ext_bm[mask_nibble];
       path_hash <= mask_read ? hash_hit : '0;
       child_read <= add_child;
-      data_prior <= prior;
-      mask_prior <= data_prior;
+      wait_prior[1] <= prior;
+      for (int s = 2; s <= LATENCY; s++) wait_prior[s] <= wait_prior[s-1];
       add_prior <= mask_prior;
       match <= add_hit ? own : add_prior;
     end
   end
 
-  // Node fields and counts
+  // Nibble and counts
   always_ff @(posedge clk) begin
     if (pipe.advance) begin
-      data_nibble <= nibble;
-
-      mask_nibble <= data_nibble;
-      if (data_read) begin
-        mask_int_bm <= node.int_bm;
-        mask_ext_bm <= node.ext_bm;
-        mask_hash_bm <= node.hash_bm;
-        mask_child_ptr <= node.child_ptr;
-        mask_result_ptr <= node.result_ptr;
-      end
+      wait_nibble[1] <= nibble;
+      for (int s = 2; s <= LATENCY; s++) wait_nibble[s] <= wait_nibble[s-1];
 
       add_depth <= depth;
       add_rank_part <= rank_part;
       add_child_low <= count_ones(LEVEL_W'(ext_below[HALF_BM_W-1:0]));
       add_child_high <= count_ones(LEVEL_W'(ext_below[EXT_BM_W-1:HALF_BM_W]));
-      add_child_ptr <= mask_child_ptr;
-      add_result_ptr <= mask_result_ptr;
+      add_child_ptr <= node.child_ptr;
+      add_result_ptr <= node.result_ptr;
 
       child_addr <= add_child_ptr + CHILD_PTR_W'(add_child_low + add_child_high);
     end
@@ -173,8 +167,8 @@ module plm_trie_level
     always_comb begin
       int_bits = '0;
       hash_bits = '0;
-      int_bits[WIDTH-1:0] = mask_int_bm[FIRST+:WIDTH];
-      hash_bits[WIDTH-1:0] = mask_hash_bm[FIRST+:WIDTH];
+      int_bits[WIDTH-1:0] = node.int_bm[FIRST+:WIDTH];
+      hash_bits[WIDTH-1:0] = node.hash_bm[FIRST+:WIDTH];
       for (int unsigned i = 0; i < LEVEL_W; i++) below[i] = i < value;
     end
 
@@ -203,7 +197,7 @@ module plm_trie_level
 
   // Children below the key's nibble
   always_comb begin
-    for (int unsigned i = 0; i < EXT_BM_W; i++) ext_below[i] = mask_ext_bm[i] && i < mask_nibble;
+    for (int unsigned i = 0; i < EXT_BM_W; i++) ext_below[i] = node.ext_bm[i] && i < mask_nibble;
   end
 
   // Result entry of the own match

@@ -1,14 +1,16 @@
 // One trie level with its node RAM. The RAM serves the update engine through
 // the slot port in the level's own slot phase and during the initial clear,
 // and serves the lookup read in every other advancing cycle. The node goes
-// straight to plm_trie_level, which hands its match and child read to the next
-// level four stages after the issue.
+// from the RAM's output registers straight to plm_trie_level, which hands its
+// match and child read to the next level LATENCY + LEVEL_EXTRA stages after
+// the issue.
 module plm_trie_level_ram
   import plm_pkg::*;
 #(
     parameter int unsigned DEPTH = 1024,
     parameter int unsigned ISSUE = ST_PL1_ISSUE,
-    parameter int unsigned BASE_LEN = SEG_BITS
+    parameter int unsigned BASE_LEN = SEG_BITS,
+    parameter int unsigned LATENCY = LAT_PL1
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,11 +43,11 @@ module plm_trie_level_ram
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic               slot;
-  logic               en;
-  logic  [ADDR_W-1:0] addr;
-  node_t              node;
-  logic               slot_read;
+  logic                slot;
+  logic                en;
+  logic  [ ADDR_W-1:0] addr;
+  node_t               node;
+  logic  [LATENCY-1:0] slot_read;
 
   // Node RAM
   assign slot = pipe.advance && (pipe.init_busy || pipe.phase == slot_phase(ISSUE));
@@ -53,8 +55,9 @@ module plm_trie_level_ram
   assign addr = slot ? ADDR_W'(port.addr) : ADDR_W'(read_addr);
 
   plm_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(NODE_W)
+      .DEPTH  (DEPTH),
+      .WIDTH  (NODE_W),
+      .LATENCY(LATENCY)
   ) u_ram (
       .clk  (clk),
       .rst_n  (rst_n),
@@ -66,19 +69,23 @@ module plm_trie_level_ram
       .rdata(node)
   );
 
-  // Slot port
+  // Slot reads in flight
   always_ff @(posedge clk) begin
-    if (!rst_n) slot_read <= 1'b0;
-    else if (pipe.advance) slot_read <= slot && port.req && !port.write;
+    if (!rst_n) slot_read <= '0;
+    else if (pipe.advance) begin
+      slot_read[0] <= slot && port.req && !port.write;
+      for (int i = 1; i < LATENCY; i++) slot_read[i] <= slot_read[i-1];
+    end
   end
 
   assign port.slot   = slot;
-  assign port.rvalid = pipe.advance && slot_read;
+  assign port.rvalid = pipe.advance && slot_read[LATENCY-1];
   assign port.rdata  = node;
 
   // Walk
   plm_trie_level #(
-      .BASE_LEN(BASE_LEN)
+      .BASE_LEN(BASE_LEN),
+      .LATENCY (LATENCY)
   ) u_level (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,5 +1,7 @@
 // Assertions for a trie level's node RAM and slot port
-module plm_trie_level_ram_check (
+module plm_trie_level_ram_check #(
+    parameter int unsigned LATENCY = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic advance,
@@ -26,20 +28,22 @@ module plm_trie_level_ram_check (
   a_write_in_slot :
   assert property (write |-> slot);
 
-  // Read data exactly one advance after a slot read
-  logic port_read_q;
+  // Read data exactly LATENCY advances after a slot read
+  logic [LATENCY-1:0] port_read_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) port_read_q <= 1'b0;
-    else if (advance) port_read_q <= port_read;
+    if (!rst_n) port_read_q <= '0;
+    else if (advance) port_read_q <= LATENCY'({port_read_q, port_read});
   end
 
   a_rvalid_exact :
-  assert property (rvalid == (advance && port_read_q));
+  assert property (rvalid == (advance && port_read_q[LATENCY-1]));
 
 endmodule
 
-bind plm_trie_level_ram plm_trie_level_ram_check u_check (
+bind plm_trie_level_ram plm_trie_level_ram_check #(
+    .LATENCY(LATENCY)
+) u_check (
     .clk        (clk),
     .rst_n      (rst_n),
     .advance    (pipe.advance),
