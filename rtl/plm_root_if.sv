@@ -1,4 +1,5 @@
-// Part-one root pointer from the segment, valid in stage ST_PL1_ISSUE
+// Part-one root pointer, straight from the segment RAM's output registers in
+// stage ST_PL1_ISSUE
 interface plm_root_if;
   import plm_pkg::*;
 

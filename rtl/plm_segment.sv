@@ -1,9 +1,10 @@
 // Segment stage: /0 to /16 prefixes and the part-one root pointers.
-// Both RAMs are read in stage 1 at the first 16 address bits, and their data is
-// registered so that the candidate and the root pointer sit in flops in stage 3.
-// In plm_ds the family bit sits above those 16 bits, so each family reads its
-// own half. In the update slot of stage 1, and in every advancing cycle of the
-// initialization sweep, each RAM serves its own update port instead.
+// Both RAMs are read in stage 1 at the first 16 address bits, and the candidate
+// and the root pointer are taken straight from the RAMs' output registers in
+// stage 3. In plm_ds the family bit sits above those 16 bits, so each family
+// reads its own half. In the update slot of stage 1, and in every advancing
+// cycle of the initialization sweep, each RAM serves its own update port
+// instead.
 module plm_segment
   import plm_pkg::*;
 #(
@@ -20,6 +21,7 @@ module plm_segment
 );
 
   localparam logic [1:0] SLOT_PHASE = slot_phase(ST_SEG_ISSUE);
+  localparam int unsigned WORD_STAGE = ST_SEG_ISSUE + LAT_SEG;
   localparam int unsigned ADDR_W = SEG_BITS + int'(DUAL_STACK);
   localparam int unsigned DEPTH = 1 << ADDR_W;
 
@@ -31,16 +33,17 @@ module plm_segment
   logic prefix_write;
   logic [ADDR_W-1:0] prefix_addr;
   seg_prefix_t prefix_rdata;
-  logic prefix_pending_q;
+  logic [LAT_SEG-1:0] prefix_pending_q;
 
   logic root_en;
   logic root_write;
   logic [ADDR_W-1:0] root_addr;
   seg_root_t root_rdata;
-  logic root_pending_q;
+  logic [LAT_SEG-1:0] root_pending_q;
 
-  cand_t cand_q;
-  seg_root_t root_q;
+  if (WORD_STAGE != ST_PL1_ISSUE) begin : g_schedule_error
+    $error("plm_segment: the root pointer must sit on the RAM output in the PL1 issue stage");
+  end
 
   assign slot = pipe.advance && (pipe.init_busy || pipe.phase == SLOT_PHASE);
   assign lookup_read = pipe.advance && lookup.stage1.valid;
@@ -57,8 +60,9 @@ module plm_segment
   assign prefix_addr = slot ? prefix_port.addr : lookup_addr;
 
   plm_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(SEG_PREFIX_W)
+      .DEPTH  (DEPTH),
+      .WIDTH  (SEG_PREFIX_W),
+      .LATENCY(LAT_SEG)
   ) u_prefix_ram (
       .clk  (clk),
       .rst_n  (rst_n),
@@ -76,8 +80,9 @@ module plm_segment
   assign root_addr = slot ? root_port.addr : lookup_addr;
 
   plm_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(SEG_ROOT_W)
+      .DEPTH  (DEPTH),
+      .WIDTH  (SEG_ROOT_W),
+      .LATENCY(LAT_SEG)
   ) u_root_ram (
       .clk  (clk),
       .rst_n  (rst_n),
@@ -92,34 +97,31 @@ module plm_segment
   // Slot read returns
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prefix_pending_q <= 1'b0;
-      root_pending_q   <= 1'b0;
+      prefix_pending_q <= '0;
+      root_pending_q   <= '0;
     end else if (pipe.advance) begin
-      prefix_pending_q <= slot && prefix_port.req && !prefix_port.write;
-      root_pending_q   <= slot && root_port.req && !root_port.write;
+      prefix_pending_q[0] <= slot && prefix_port.req && !prefix_port.write;
+      root_pending_q[0]   <= slot && root_port.req && !root_port.write;
+      for (int i = 1; i < LAT_SEG; i++) begin
+        prefix_pending_q[i] <= prefix_pending_q[i-1];
+        root_pending_q[i]   <= root_pending_q[i-1];
+      end
     end
   end
 
-  assign prefix_port.slot = slot;
-  assign prefix_port.rvalid = prefix_pending_q && pipe.advance;
-  assign prefix_port.rdata = prefix_rdata;
+  assign prefix_port.slot   = slot;
+  assign prefix_port.rvalid = prefix_pending_q[LAT_SEG-1] && pipe.advance;
+  assign prefix_port.rdata  = prefix_rdata;
 
-  assign root_port.slot = slot;
-  assign root_port.rvalid = root_pending_q && pipe.advance;
-  assign root_port.rdata = root_rdata;
+  assign root_port.slot     = slot;
+  assign root_port.rvalid   = root_pending_q[LAT_SEG-1] && pipe.advance;
+  assign root_port.rdata    = root_rdata;
 
-  // Stage 2 to 3
-  always_ff @(posedge clk) begin
-    if (pipe.advance) begin
-      cand_q.hit <= prefix_rdata.valid;
-      cand_q.len <= LEN_W'(prefix_rdata.len);
-      cand_q.nh <= prefix_rdata.nh;
-      root_q <= root_rdata;
-    end
-  end
-
-  assign cand.cand  = cand_q;
-  assign root.valid = root_q.valid;
-  assign root.root  = root_q;
+  // Candidate and root pointer in the PL1 issue stage
+  assign cand.cand.hit      = prefix_rdata.valid;
+  assign cand.cand.len      = LEN_W'(prefix_rdata.len);
+  assign cand.cand.nh       = prefix_rdata.nh;
+  assign root.valid         = root_rdata.valid;
+  assign root.root          = root_rdata;
 
 endmodule

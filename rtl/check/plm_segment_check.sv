@@ -36,6 +36,7 @@ module plm_segment_check
   // address found there must return what was written
   localparam int unsigned RECENT = 64;
   localparam int unsigned RECENT_W = $clog2(RECENT);
+  localparam int unsigned LAST = LAT_SEG - 1;
 
   typedef struct packed {
     logic              valid;
@@ -87,47 +88,51 @@ module plm_segment_check
     end
   end
 
-  // Expected values of the slot reads and the lookups in flight
-  logic        prefix_read_q;
-  logic        prefix_read_known_q;
-  seg_prefix_t prefix_read_data_q;
-  logic        root_read_q;
-  logic        root_read_known_q;
-  seg_root_t   root_read_data_q;
+  // Expected values of the slot reads and the lookups in flight, index 0 the
+  // stage after the issue
+  logic        [LAT_SEG-1:0] prefix_read_q;
+  logic        [LAT_SEG-1:0] prefix_read_known_q;
+  seg_prefix_t [LAT_SEG-1:0] prefix_read_data_q;
+  logic        [LAT_SEG-1:0] root_read_q;
+  logic        [LAT_SEG-1:0] root_read_known_q;
+  seg_root_t   [LAT_SEG-1:0] root_read_data_q;
 
-  logic        stage2_known_q;
-  seg_prefix_t stage2_prefix_q;
-  logic        stage2_root_known_q;
-  seg_root_t   stage2_root_q;
-  logic        stage3_known_q;
-  seg_prefix_t stage3_prefix_q;
-  logic        stage3_root_known_q;
-  seg_root_t   stage3_root_q;
+  logic        [LAT_SEG-1:0] lookup_known_q;
+  seg_prefix_t [LAT_SEG-1:0] lookup_prefix_q;
+  logic        [LAT_SEG-1:0] lookup_root_known_q;
+  seg_root_t   [LAT_SEG-1:0] lookup_root_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prefix_read_q       <= 1'b0;
-      root_read_q         <= 1'b0;
-      stage2_known_q      <= 1'b0;
-      stage2_root_known_q <= 1'b0;
-      stage3_known_q      <= 1'b0;
-      stage3_root_known_q <= 1'b0;
+      prefix_read_q       <= '0;
+      root_read_q         <= '0;
+      lookup_known_q      <= '0;
+      lookup_root_known_q <= '0;
     end else if (advance) begin
-      prefix_read_q       <= prefix_read;
-      prefix_read_known_q <= prefix_known(prefix_addr);
-      prefix_read_data_q  <= recent_prefix_q[prefix_addr[RECENT_W-1:0]].data;
-      root_read_q         <= root_read;
-      root_read_known_q   <= root_known(root_addr);
-      root_read_data_q    <= recent_root_q[root_addr[RECENT_W-1:0]].data;
+      prefix_read_q[0]       <= prefix_read;
+      prefix_read_known_q[0] <= prefix_known(prefix_addr);
+      prefix_read_data_q[0]  <= recent_prefix_q[prefix_addr[RECENT_W-1:0]].data;
+      root_read_q[0]         <= root_read;
+      root_read_known_q[0]   <= root_known(root_addr);
+      root_read_data_q[0]    <= recent_root_q[root_addr[RECENT_W-1:0]].data;
 
-      stage2_known_q      <= lookup_read && prefix_known(lookup_addr);
-      stage2_prefix_q     <= recent_prefix_q[lookup_addr[RECENT_W-1:0]].data;
-      stage2_root_known_q <= lookup_read && root_known(lookup_addr);
-      stage2_root_q       <= recent_root_q[lookup_addr[RECENT_W-1:0]].data;
-      stage3_known_q      <= stage2_known_q;
-      stage3_prefix_q     <= stage2_prefix_q;
-      stage3_root_known_q <= stage2_root_known_q;
-      stage3_root_q       <= stage2_root_q;
+      lookup_known_q[0]      <= lookup_read && prefix_known(lookup_addr);
+      lookup_prefix_q[0]     <= recent_prefix_q[lookup_addr[RECENT_W-1:0]].data;
+      lookup_root_known_q[0] <= lookup_read && root_known(lookup_addr);
+      lookup_root_q[0]       <= recent_root_q[lookup_addr[RECENT_W-1:0]].data;
+
+      for (int i = 1; i < LAT_SEG; i++) begin
+        prefix_read_q[i]       <= prefix_read_q[i-1];
+        prefix_read_known_q[i] <= prefix_read_known_q[i-1];
+        prefix_read_data_q[i]  <= prefix_read_data_q[i-1];
+        root_read_q[i]         <= root_read_q[i-1];
+        root_read_known_q[i]   <= root_read_known_q[i-1];
+        root_read_data_q[i]    <= root_read_data_q[i-1];
+        lookup_known_q[i]      <= lookup_known_q[i-1];
+        lookup_prefix_q[i]     <= lookup_prefix_q[i-1];
+        lookup_root_known_q[i] <= lookup_root_known_q[i-1];
+        lookup_root_q[i]       <= lookup_root_q[i-1];
+      end
     end
   end
 
@@ -148,25 +153,27 @@ module plm_segment_check
   a_root_advance :
   assert property (root_en |-> advance);
 
-  // Read data in the first advancing cycle after a slot read, and only then
+  // Read data exactly LAT_SEG advances after a slot read
   a_prefix_rvalid_exact :
-  assert property (prefix_rvalid == (advance && prefix_read_q));
+  assert property (prefix_rvalid == (advance && prefix_read_q[LAST]));
   a_root_rvalid_exact :
-  assert property (root_rvalid == (advance && root_read_q));
+  assert property (root_rvalid == (advance && root_read_q[LAST]));
 
   // A slot read returns the last write to its address
   a_prefix_read_data :
-  assert property (prefix_rvalid && prefix_read_known_q |-> prefix_rdata == prefix_read_data_q);
+  assert property (prefix_rvalid && prefix_read_known_q[LAST] |->
+      prefix_rdata == prefix_read_data_q[LAST]);
   a_root_read_data :
-  assert property (root_rvalid && root_read_known_q |-> root_rdata == root_read_data_q);
+  assert property (root_rvalid && root_read_known_q[LAST] |-> root_rdata == root_read_data_q[LAST]);
 
-  // A lookup carries the entries at its segment into stage 3
+  // A lookup finds the entries at its segment in the PL1 issue stage
   a_cand_data :
-  assert property (stage3_known_q |-> cand.hit == stage3_prefix_q.valid
-      && (!cand.hit || (cand.len == LEN_W'(stage3_prefix_q.len) && cand.nh == stage3_prefix_q.nh)));
+  assert property (lookup_known_q[LAST] |-> cand.hit == lookup_prefix_q[LAST].valid
+      && (!cand.hit || (cand.len == LEN_W'(lookup_prefix_q[LAST].len)
+      && cand.nh == lookup_prefix_q[LAST].nh)));
   a_root_data :
-  assert property (stage3_root_known_q |-> root_valid == stage3_root_q.valid
-      && (!root_valid || root == stage3_root_q));
+  assert property (lookup_root_known_q[LAST] |-> root_valid == lookup_root_q[LAST].valid
+      && (!root_valid || root == lookup_root_q[LAST]));
 
 endmodule
 
