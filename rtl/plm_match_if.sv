@@ -1,4 +1,5 @@
-// Deepest internal match of the part-two walk, valid in DS_ST_RESULT_ISSUE
+// Deepest internal match of the part-two walk, from the QL4 level's registers
+// in DS_ST_RESULT_ISSUE
 interface plm_match_if;
   import plm_pkg::*;
 

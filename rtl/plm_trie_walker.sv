@@ -1,7 +1,8 @@
 // Tree-bitmap walk of the part-one trie. The PL1 node is read at the root
-// pointer from the segment and each deeper level four stages later, when the
-// external bit of the key's nibble is set. In plm_ds an IPv6 lookup goes on to
-// PL3 and PL4, and the part-two match replaces the part-one match when it hits.
+// pointer from the segment, and each deeper level is read once the level above
+// has masked and added, when the external bit of the key's nibble is set. In
+// plm_ds an IPv6 lookup goes on to PL3 and PL4, and the part-two match replaces
+// the part-one match when it hits.
 // The deepest match picks one result word, whose entry becomes the trie
 // candidate, and the hash bits on the key's path gate the IPv4 long banks.
 module plm_trie_walker
@@ -35,16 +36,41 @@ module plm_trie_walker
   localparam int unsigned PL2_LEN = SEG_BITS + STRIDE;
   localparam int unsigned PATH_W = 2 * STRIDE;
   localparam int unsigned PATH_MSB = KEY_W - 1 - SEG_BITS;
-  localparam int unsigned LEVEL_STAGES = 4;
+
+  // Stages where each level's path hash and match come out
+  localparam int unsigned PL1_HASH = ST_PL1_ISSUE + LAT_PL1 + 1;
+  localparam int unsigned PL1_MATCH = ST_PL1_ISSUE + LAT_PL1 + LEVEL_EXTRA;
+  localparam int unsigned PL2_HASH = ST_PL2_ISSUE + LAT_PL2 + 1;
+  localparam int unsigned PL2_MATCH = ST_PL2_ISSUE + LAT_PL2 + LEVEL_EXTRA;
 
   localparam int unsigned RESULT_ISSUE = st_result_issue(DUAL_STACK);
-  localparam int unsigned RESULT_DATA = RESULT_ISSUE + 1;
-  localparam int unsigned RESULT_SELECT = RESULT_ISSUE + 2;
+  localparam int unsigned RESULT_WORD = RESULT_ISSUE + LAT_RESULT;
+
+  // Schedule checks
+  if (LAT_PL1 < 3) begin : g_pl1_latency_error
+    $error("plm_trie_walker: PL1 takes its address from the segment word and needs latency 3");
+  end
+
+  if (PL1_MATCH != ST_PL2_ISSUE) begin : g_pl2_issue_error
+    $error("plm_trie_walker: PL2 must issue when PL1 hands over its child read");
+  end
+
+  if (PL1_HASH != ST_BANK_HI_ISSUE || PL2_HASH != ST_BANK_LO_ISSUE) begin : g_gate_error
+    $error("plm_trie_walker: the bank gates must be ready in the bank issue stages");
+  end
+
+  if (RESULT_WORD + 1 != st_resolve(DUAL_STACK)) begin : g_resolve_error
+    $error("plm_trie_walker: the trie candidate must be registered for the resolve stage");
+  end
+
+  if (!DUAL_STACK && PL2_MATCH != ST_RESULT_ISSUE) begin : g_result_error
+    $error("plm_trie_walker: the result read must issue when PL2 hands over its match");
+  end
 
   // Key nibbles below the segment
-  logic [       PATH_W-1:0] path_key         [                      2:3];
-  logic                     lookup_valid     [                      2:3];
-  logic [       STRIDE-1:0] pl2_nibble       [                      4:7];
+  logic [       PATH_W-1:0] path_key         [             2:ST_PL1_ISSUE];
+  logic                     lookup_valid     [             2:ST_PL1_ISSUE];
+  logic [       STRIDE-1:0] pl2_nibble       [ST_PL1_ISSUE+1:ST_PL2_ISSUE];
 
   // PL1 level
   logic                     pl1_read;
@@ -93,40 +119,41 @@ module plm_trie_walker
   logic                     result_en;
   logic [RESULT_ADDR_W-1:0] result_addr;
   logic [     RESULT_W-1:0] result_data;
-  logic                     result_slot_read;
-  logic                     select_hit       [RESULT_DATA:RESULT_SELECT];
-  logic [        LEN_W-1:0] select_len       [RESULT_DATA:RESULT_SELECT];
-  logic [RESULT_LANE_W-1:0] select_lane      [RESULT_DATA:RESULT_SELECT];
-  logic [     RESULT_W-1:0] select_word;
+  logic [   LAT_RESULT-1:0] result_slot_read;
+  logic                     select_hit       [ RESULT_ISSUE+1:RESULT_WORD];
+  logic [        LEN_W-1:0] select_len       [ RESULT_ISSUE+1:RESULT_WORD];
+  logic [RESULT_LANE_W-1:0] select_lane      [ RESULT_ISSUE+1:RESULT_WORD];
   logic [         NH_W-1:0] select_nh;
 
   // Lookup record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_valid[2] <= 1'b0;
-      lookup_valid[3] <= 1'b0;
+      for (int s = 2; s <= ST_PL1_ISSUE; s++) lookup_valid[s] <= 1'b0;
     end else if (pipe.advance) begin
       lookup_valid[2] <= lookup.stage1.valid;
-      lookup_valid[3] <= lookup_valid[2];
+      for (int s = 3; s <= ST_PL1_ISSUE; s++) lookup_valid[s] <= lookup_valid[s-1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe.advance) begin
-      path_key[2]   <= lookup.stage1.key[PATH_MSB-:PATH_W];
-      path_key[3]   <= path_key[2];
-      pl2_nibble[4] <= path_key[3][STRIDE-1:0];
-      for (int s = 5; s <= 7; s++) pl2_nibble[s] <= pl2_nibble[s-1];
+      path_key[2] <= lookup.stage1.key[PATH_MSB-:PATH_W];
+      for (int s = 3; s <= ST_PL1_ISSUE; s++) path_key[s] <= path_key[s-1];
+      pl2_nibble[ST_PL1_ISSUE+1] <= path_key[ST_PL1_ISSUE][STRIDE-1:0];
+      for (int s = ST_PL1_ISSUE + 2; s <= ST_PL2_ISSUE; s++) pl2_nibble[s] <= pl2_nibble[s-1];
     end
   end
 
   // PL1 and PL2
+  // PL1 reads at the root pointer straight from the segment RAM's output, so
+  // its request is registered inside the RAM (latency 3).
   assign pl1_read = lookup_valid[ST_PL1_ISSUE] && root.valid && root.root.valid;
 
   plm_trie_level_ram #(
       .DEPTH   (PL1_DEPTH),
       .ISSUE   (ST_PL1_ISSUE),
-      .BASE_LEN(PL1_LEN)
+      .BASE_LEN(PL1_LEN),
+      .LATENCY (LAT_PL1)
   ) u_pl1 (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -151,7 +178,8 @@ module plm_trie_walker
   plm_trie_level_ram #(
       .DEPTH   (PL2_DEPTH),
       .ISSUE   (ST_PL2_ISSUE),
-      .BASE_LEN(PL2_LEN)
+      .BASE_LEN(PL2_LEN),
+      .LATENCY (LAT_PL2)
   ) u_pl2 (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -177,7 +205,13 @@ module plm_trie_walker
     localparam int unsigned PL3_LEN = PL2_LEN + STRIDE;
     localparam int unsigned PL4_LEN = PL3_LEN + STRIDE;
     localparam int unsigned DEEP_MSB = PATH_MSB - PATH_W;
-    localparam int unsigned PL4_MATCH = DS_ST_PL4_ISSUE + LEVEL_STAGES;
+    localparam int unsigned PL3_MATCH = DS_ST_PL3_ISSUE + LAT_PL3 + LEVEL_EXTRA;
+    localparam int unsigned PL4_MATCH = DS_ST_PL4_ISSUE + LAT_PL4 + LEVEL_EXTRA;
+
+    if (PL2_MATCH != DS_ST_PL3_ISSUE || PL3_MATCH != DS_ST_PL4_ISSUE ||
+        PL4_MATCH > DS_ST_RESULT_ISSUE) begin : g_schedule_error
+      $error("plm_trie_walker: PL3 and PL4 must issue as the level above hands over");
+    end
 
     typedef struct packed {
       logic                     hit;
@@ -237,7 +271,8 @@ module plm_trie_walker
     plm_trie_level_ram #(
         .DEPTH   (PL3_DEPTH),
         .ISSUE   (DS_ST_PL3_ISSUE),
-        .BASE_LEN(PL3_LEN)
+        .BASE_LEN(PL3_LEN),
+        .LATENCY (LAT_PL3)
     ) u_pl3 (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -262,7 +297,8 @@ module plm_trie_walker
     plm_trie_level_ram #(
         .DEPTH   (PL4_DEPTH),
         .ISSUE   (DS_ST_PL4_ISSUE),
-        .BASE_LEN(PL4_LEN)
+        .BASE_LEN(PL4_LEN),
+        .LATENCY (LAT_PL4)
     ) u_pl4 (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -344,8 +380,9 @@ module plm_trie_walker
   assign result_addr = result_slot ? result_port.addr : match_addr[RESULT_ADDR_W-1:0];
 
   plm_ram #(
-      .DEPTH(RESULT_DEPTH),
-      .WIDTH(RESULT_W)
+      .DEPTH  (RESULT_DEPTH),
+      .WIDTH  (RESULT_W),
+      .LATENCY(LAT_RESULT)
   ) u_result_ram (
       .clk  (clk),
       .rst_n  (rst_n),
@@ -358,38 +395,41 @@ module plm_trie_walker
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) result_slot_read <= 1'b0;
-    else if (pipe.advance) result_slot_read <= result_slot && result_port.req && !result_port.write;
+    if (!rst_n) result_slot_read <= '0;
+    else if (pipe.advance) begin
+      result_slot_read[0] <= result_slot && result_port.req && !result_port.write;
+      for (int i = 1; i < LAT_RESULT; i++) result_slot_read[i] <= result_slot_read[i-1];
+    end
   end
 
   assign result_port.slot = result_slot;
-  assign result_port.rvalid = pipe.advance && result_slot_read;
+  assign result_port.rvalid = pipe.advance && result_slot_read[LAT_RESULT-1];
   assign result_port.rdata = result_data;
 
-  // Lane select and candidate
-  assign select_nh = result_lane(select_word, select_lane[RESULT_SELECT]);
+  // Lane select from the RAM's output registers, and the candidate
+  assign select_nh = result_lane(result_data, select_lane[RESULT_WORD]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      select_hit[RESULT_DATA] <= 1'b0;
-      select_hit[RESULT_SELECT] <= 1'b0;
+      for (int s = RESULT_ISSUE + 1; s <= RESULT_WORD; s++) select_hit[s] <= 1'b0;
       cand.cand <= '0;
     end else if (pipe.advance) begin
-      select_hit[RESULT_DATA] <= match_hit;
-      select_hit[RESULT_SELECT] <= select_hit[RESULT_DATA];
-      cand.cand.hit <= select_hit[RESULT_SELECT];
-      cand.cand.len <= select_hit[RESULT_SELECT] ? select_len[RESULT_SELECT] : '0;
-      cand.cand.nh <= select_hit[RESULT_SELECT] ? select_nh : '0;
+      select_hit[RESULT_ISSUE+1] <= match_hit;
+      for (int s = RESULT_ISSUE + 2; s <= RESULT_WORD; s++) select_hit[s] <= select_hit[s-1];
+      cand.cand.hit <= select_hit[RESULT_WORD];
+      cand.cand.len <= select_hit[RESULT_WORD] ? select_len[RESULT_WORD] : '0;
+      cand.cand.nh  <= select_hit[RESULT_WORD] ? select_nh : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe.advance) begin
-      select_len[RESULT_DATA] <= match_len;
-      select_lane[RESULT_DATA] <= match_lane;
-      select_len[RESULT_SELECT] <= select_len[RESULT_DATA];
-      select_lane[RESULT_SELECT] <= select_lane[RESULT_DATA];
-      if (select_hit[RESULT_DATA]) select_word <= result_data;
+      select_len[RESULT_ISSUE+1]  <= match_len;
+      select_lane[RESULT_ISSUE+1] <= match_lane;
+      for (int s = RESULT_ISSUE + 2; s <= RESULT_WORD; s++) begin
+        select_len[s]  <= select_len[s-1];
+        select_lane[s] <= select_lane[s-1];
+      end
     end
   end
 

@@ -105,17 +105,17 @@ module plm_trie_walker_check
   assert property (@(posedge clk) disable iff (!rst_n)
       pl1_rvalid || pl2_rvalid || pl3_rvalid || pl4_rvalid || result_rvalid |-> advance);
 
-  // Read data exactly one advance after a slot read
-  logic result_read_q;
+  // Read data exactly LAT_RESULT advances after a slot read
+  logic [LAT_RESULT-1:0] result_read_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) result_read_q <= 1'b0;
-    else if (advance) result_read_q <= result_port_read;
+    if (!rst_n) result_read_q <= '0;
+    else if (advance) result_read_q <= LAT_RESULT'({result_read_q, result_port_read});
   end
 
   a_result_rvalid_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_rvalid == (advance && result_read_q));
+      result_rvalid == (advance && result_read_q[LAT_RESULT-1]));
 
   // Gates only for valid lookups, and in plm_ds only for IPv4 ones. Without
   // DUAL_STACK a family-1 key walks the IPv4 table and the resolver drops it.
@@ -161,8 +161,7 @@ module plm_trie_walker_check
 
     // IPv4 PL2 nodes and all PL4 nodes have no children
     a_pl2_child_v6 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pl2_child_read |-> v6[DS_ST_PL3_ISSUE]);
+    assert property (@(posedge clk) disable iff (!rst_n) pl2_child_read |-> v6[DS_ST_PL3_ISSUE]);
     a_pl4_no_child :
     assert property (@(posedge clk) disable iff (!rst_n) !pl4_child_read);
 
@@ -174,8 +173,7 @@ module plm_trie_walker_check
 
     // Part-two matches belong to IPv6 lookups and are longer than /32
     a_part2_v6 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        part2_hit |-> v6[DS_ST_RESULT_ISSUE]);
+    assert property (@(posedge clk) disable iff (!rst_n) part2_hit |-> v6[DS_ST_RESULT_ISSUE]);
     a_part2_len :
     assert property (@(posedge clk) disable iff (!rst_n)
         part2_hit |-> part2_len > LEN_W'(PART1_MAX_LEN) && part2_len <= LEN_W'(PART2_MAX_LEN));
@@ -199,11 +197,9 @@ module plm_trie_walker_check
     end
 
     a_pl3_rvalid_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pl3_rvalid == (advance && port_read_q[0]));
+    assert property (@(posedge clk) disable iff (!rst_n) pl3_rvalid == (advance && port_read_q[0]));
     a_pl4_rvalid_exact :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pl4_rvalid == (advance && port_read_q[1]));
+    assert property (@(posedge clk) disable iff (!rst_n) pl4_rvalid == (advance && port_read_q[1]));
   end
 
 endmodule
