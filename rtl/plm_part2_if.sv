@@ -1,4 +1,6 @@
-// Root entry of an IPv6 lookup for the part-two walk, valid in DS_ST_QL1_ISSUE
+// Root entry of an IPv6 lookup for the part-two walk, valid in DS_ST_QL1_ISSUE.
+// Both fields must come straight from flops, because QL1 reads at latency 2 and
+// takes its address from here.
 interface plm_part2_if;
   import plm_pkg::*;
 

@@ -1,8 +1,9 @@
 // Tree-bitmap walk of the IPv6 part-two trie, /33 to /48, in plm_ds. The QL1
-// node is read at the pointer of the root entry and each deeper level four
-// stages later, when the external bit of the key's nibble is set, so the QL4
-// level ends up holding the deepest match of the walk. The hash bits on the
-// key's path gate the IPv6 long banks, four lengths from every level.
+// node is read at the pointer of the root entry, and each deeper level is read
+// once the level above has masked and added, when the external bit of the
+// key's nibble is set, so the QL4 level ends up holding the deepest match of
+// the walk. The hash bits on the key's path gate the IPv6 long banks, four
+// lengths from every level.
 module plm_trie_part2
   import plm_pkg::*;
 #(
@@ -24,16 +25,6 @@ module plm_trie_part2
     plm_match_if.source match
 );
 
-  // A level issues its read, gets data, masks and adds, so its match and child
-  // read reach the next level four stages after its issue, and its path hash
-  // bits three stages after.
-  localparam int unsigned LEVEL_STAGES = 4;
-  localparam int unsigned HASH_STAGES = 3;
-
-  function automatic int unsigned level_issue(int unsigned level);
-    return DS_ST_QL1_ISSUE + LEVEL_STAGES * level;
-  endfunction
-
   function automatic int unsigned level_depth(int unsigned level);
     unique case (level)
       0:       return QL1_DEPTH;
@@ -43,10 +34,17 @@ module plm_trie_part2
     endcase
   endfunction
 
-  if (level_issue(1) != DS_ST_QL2_ISSUE || level_issue(2) != DS_ST_QL3_ISSUE ||
-      level_issue(3) != DS_ST_QL4_ISSUE ||
-      level_issue(PART_LEVELS) != DS_ST_RESULT_ISSUE) begin : g_bad_schedule
-    $error("plm_trie_part2: QL levels must issue four stages apart");
+  // Match and child read of a level, ready for the next level's issue
+  function automatic int unsigned level_done(int unsigned level);
+    return ds_ql_issue(level) + ds_ql_latency(level) + LEVEL_EXTRA;
+  endfunction
+
+  for (genvar i = 0; i < PART_LEVELS; i++) begin : g_schedule
+    localparam int unsigned NEXT = (i + 1 < PART_LEVELS) ? ds_ql_issue(i + 1) : DS_ST_RESULT_ISSUE;
+
+    if (level_done(i) != NEXT) begin : g_error
+      $error("plm_trie_part2: QL%0d must hand over its match in the next issue stage", i + 1);
+    end
   end
 
   typedef struct packed {
@@ -56,7 +54,7 @@ module plm_trie_part2
     logic [RESULT_LANE_W-1:0] lane;
   } match_t;
 
-  logic                                         v6                  [2:DS_ST_QL1_ISSUE];
+  logic v6[2:DS_ST_QL1_ISSUE];
 
   // Slot ports by level, at the widest pointer
   plm_mem_if #(
@@ -65,14 +63,14 @@ module plm_trie_part2
   ) level_port[PART_LEVELS] ();
 
   // Walk, entry i feeds level i
-  match_t [  PART_LEVELS:0]                     level_match;
-  logic   [PART_LEVELS-1:0][        STRIDE-1:0] path_hash;
+  match_t [  PART_LEVELS:0]                  level_match;
+  logic   [PART_LEVELS-1:0][     STRIDE-1:0] path_hash;
 
   // verilator lint_off UNUSEDSIGNAL
   // QL4 nodes have no children, so the last child read and address are only
   // looked at by the checker.
-  logic   [  PART_LEVELS:0]                     level_read;
-  logic   [  PART_LEVELS:0][   CHILD_PTR_W-1:0] level_addr;
+  logic   [  PART_LEVELS:0]                  level_read;
+  logic   [  PART_LEVELS:0][CHILD_PTR_W-1:0] level_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   // IPv6 lookups
@@ -86,9 +84,9 @@ module plm_trie_part2
   end
 
   // Root entry starts the walk
-  assign level_read[0]  = v6[DS_ST_QL1_ISSUE] && root.hit;
-  assign level_addr[0]  = root.ql1_ptr;
-  assign level_match[0] = '0;
+  assign level_read[0]       = v6[DS_ST_QL1_ISSUE] && root.hit;
+  assign level_addr[0]       = root.ql1_ptr;
+  assign level_match[0]      = '0;
 
   // Slot ports
   assign level_port[0].req   = ql1_port.req;
@@ -125,7 +123,7 @@ module plm_trie_part2
 
   // QL1 to QL4
   for (genvar i = 0; i < PART_LEVELS; i++) begin : g_level
-    localparam int unsigned ISSUE = level_issue(i);
+    localparam int unsigned ISSUE = ds_ql_issue(i);
     localparam int unsigned BASE_LEN = PART2_BASE_LEN + STRIDE * i;
 
     logic [STRIDE-1:0] nibble[2:ISSUE];
@@ -140,7 +138,8 @@ module plm_trie_part2
     plm_trie_level_ram #(
         .DEPTH   (level_depth(i)),
         .ISSUE   (ISSUE),
-        .BASE_LEN(BASE_LEN)
+        .BASE_LEN(BASE_LEN),
+        .LATENCY (ds_ql_latency(i))
     ) u_level (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -169,7 +168,7 @@ module plm_trie_part2
     localparam int unsigned LEVEL = (HANG_LEN - PART2_BASE_LEN - 1) / STRIDE;
     localparam int unsigned POSITION = HANG_LEN - PART2_BASE_LEN - STRIDE * LEVEL - 1;
 
-    if (level_issue(LEVEL) + HASH_STAGES != ds_v6_bank_issue(b)) begin : g_bad_stage
+    if (ds_ql_issue(LEVEL) + ds_ql_latency(LEVEL) + 1 != ds_v6_bank_issue(b)) begin : g_bad_stage
       $error("plm_trie_part2: bank gate %0d is not ready in its issue stage", b);
     end
 

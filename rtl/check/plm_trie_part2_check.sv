@@ -16,7 +16,6 @@ module plm_trie_part2_check
     input logic [LEN_W-1:0] match_len
 );
 
-  localparam int unsigned LEVEL_STAGES = 4;
   localparam int unsigned LAST = DS_ST_RESULT_ISSUE;
   localparam int unsigned MIN_LEN = PART2_BASE_LEN + 1;
   localparam int unsigned MAX_LEN = PART2_BASE_LEN + PART_LEVELS * STRIDE;
@@ -66,14 +65,15 @@ module plm_trie_part2_check
   assert property (port_rvalid != '0 |-> advance);
 
   for (genvar i = 0; i < PART_LEVELS; i++) begin : g_level
-    localparam int unsigned ISSUE = DS_ST_QL1_ISSUE + LEVEL_STAGES * i;
+    localparam int unsigned ISSUE = ds_ql_issue(i);
+    localparam int unsigned HASH = ISSUE + ds_ql_latency(i) + 1;
 
     // Level reads by stage, up to the path hash
-    logic [ISSUE+3:ISSUE+1] was_read;
+    logic [HASH:ISSUE+1] was_read;
 
     always_ff @(posedge clk) begin
       if (!rst_n) was_read <= '0;
-      else if (advance) was_read <= {was_read[ISSUE+2:ISSUE+1], level_read[i]};
+      else if (advance) was_read <= {was_read[HASH-1:ISSUE+1], level_read[i]};
     end
 
     // A read only when the lookup's root entry hit, and no lookup in a slot.
@@ -96,16 +96,16 @@ module plm_trie_part2_check
 endmodule
 
 bind plm_trie_part2 plm_trie_part2_check u_check (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (pipe.advance),
-    .stage1_valid(lookup.stage1.valid),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .advance      (pipe.advance),
+    .stage1_valid (lookup.stage1.valid),
     .stage1_family(lookup.stage1.family),
-    .root_hit    (root.hit),
-    .level_read  (level_read),
-    .port_slot   ({ql4_port.slot, ql3_port.slot, ql2_port.slot, ql1_port.slot}),
-    .port_rvalid ({ql4_port.rvalid, ql3_port.rvalid, ql2_port.rvalid, ql1_port.rvalid}),
-    .gate_enable (gate.enable),
-    .match_hit   (match.hit),
-    .match_len   (match.len)
+    .root_hit     (root.hit),
+    .level_read   (level_read),
+    .port_slot    ({ql4_port.slot, ql3_port.slot, ql2_port.slot, ql1_port.slot}),
+    .port_rvalid  ({ql4_port.rvalid, ql3_port.rvalid, ql2_port.rvalid, ql1_port.rvalid}),
+    .gate_enable  (gate.enable),
+    .match_hit    (match.hit),
+    .match_len    (match.len)
 );
