@@ -1,6 +1,6 @@
 // Result resolver and output buffer.
-// We carry the lookup record to the push stage (15, or 26 in plm_ds) and the
-// segment candidate to the resolve stage before it, where the longest of the
+// We carry the lookup record to the push stage (ST_PUSH, or DS_ST_PUSH in
+// plm_ds) and the segment candidate to the resolve stage before it, where the longest of the
 // segment, trie and bank candidates is registered as the response. Every
 // advance pushes the push stage into a two-entry buffer, bubbles included, and
 // every cycle with the output ready pops one (a bubble at the head leaves even
@@ -28,7 +28,7 @@ module plm_resolver
 
   localparam int unsigned RESOLVE = st_resolve(DUAL_STACK);
   localparam int unsigned FIRST_CARRY = 2;
-  localparam int unsigned SEG_CAND_STAGE = ST_SEG_ISSUE + 2;
+  localparam int unsigned SEG_CAND_STAGE = ST_SEG_ISSUE + LAT_SEG;
   localparam int unsigned FIRST_SEG_CARRY = SEG_CAND_STAGE + 1;
 
   typedef struct packed {
@@ -88,7 +88,7 @@ module plm_resolver
     end
   end
 
-  // Segment candidate, stage 4 to the resolve stage
+  // Segment candidate, carried to the resolve stage
   always_ff @(posedge clk) begin
     if (pipe.advance) begin
       seg_q <= {seg_q[RESOLVE-1:FIRST_SEG_CARRY], seg_cand.cand};
