@@ -4,9 +4,9 @@
 // the hash probes each own their RAMs and hand their candidates to the
 // resolver. With DUAL_STACK set the IPv6 stages, the root hash and link banks
 // and the extra node RAMs are added, and every shared unit runs the plm_ds
-// schedule. Every unit steps with its own copy of the advance and slot phase
-// registers. Update writers share each node and result RAM slot port through
-// plm_mem_mux, the engine first and the allocator last.
+// schedule. Every unit steps with its own copy of the advance, slot phase and
+// initialization registers. Update writers share each node and result RAM
+// slot port through plm_mem_mux, the engine first and the allocator last.
 module plm_core
   import plm_pkg::*;
 #(
@@ -146,23 +146,24 @@ module plm_core
   logic bank_sweep_busy;
   logic [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
 
-  // Single sources of the shared counts
+  // Single sources of the shared counts and the initialization flag
   logic [SEQ_W-1:0] accept_count;
   logic [SEQ_W-1:0] retire_count;
+  logic init_next;
 
   // Every copy side by side for the bound copy checker. Nothing in the design
   // reads them, hence the lint waiver.
   // verilator lint_off UNUSEDSIGNAL
   logic [COPIES-1:0] copy_advance;
   logic [COPIES-1:0][1:0] copy_phase;
+  logic [COPIES-1:0] copy_init;
   // verilator lint_on UNUSEDSIGNAL
 
   // Pipeline control
   assign accept_count = frontend_pipe.accept_count;
   assign retire_count = unit_pipe[COPY_RESOLVER].retire_count;
-  assign init_busy = unit_pipe[COPY_ENGINE].init_busy;
+  assign init_next = unit_pipe[COPY_ENGINE].init_next;
 
-  assign frontend_pipe.init_busy = init_busy;
   assign frontend_pipe.retire_count = retire_count;
 
   for (genvar i = 0; i < COPIES; i++) begin : g_pipe
@@ -170,6 +171,8 @@ module plm_core
         .clk         (clk),
         .rst_n       (rst_n),
         .output_ready(frontend_pipe.output_ready),
+        .next_phase  (frontend_pipe.next_phase),
+        .init_next   (init_next),
         .pipe        (unit_pipe[i])
     );
 
@@ -179,13 +182,35 @@ module plm_core
       assign unit_pipe[i].retire_count = retire_count;
     end
 
-    if (i != COPY_ENGINE) begin : g_init
-      assign unit_pipe[i].init_busy = init_busy;
-    end
-
     assign copy_advance[i] = unit_pipe[i].advance;
     assign copy_phase[i]   = unit_pipe[i].phase;
+    assign copy_init[i]    = unit_pipe[i].init_busy;
   end
+
+  // Initialization flag of the front end, and of the status output to plm_csr
+  plm_keep_reg #(
+      .WIDTH      (1),
+      .RESET      (1'b1),
+      .RESET_VALUE(1'b1)
+  ) u_frontend_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (init_next),
+      .q    (frontend_pipe.init_busy)
+  );
+
+  plm_keep_reg #(
+      .WIDTH      (1),
+      .RESET      (1'b1),
+      .RESET_VALUE(1'b1)
+  ) u_status_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (init_next),
+      .q    (init_busy)
+  );
 
   // Lookup pipeline
   plm_frontend u_frontend (

@@ -1,11 +1,11 @@
 // Lookup front end and pipeline control.
 // We register the output ready (response ready high or no response waiting) as
-// the pipeline advance and step a two-bit slot phase with it. The same term
-// loads a copy of both registers in every other unit (plm_pipe_copy), so every
-// unit sees the same freeze and the same update slot, and only a refused
-// response freezes. A request is taken in three advancing cycles of four,
-// numbered and loaded into stage 1, and the bank hashes of its key are ready
-// one stage later.
+// the pipeline advance and step a two-bit slot phase with it. The output-ready
+// term and the next phase also load a copy of both registers in every other
+// unit (plm_pipe_copy), so every unit sees the same freeze and the same update
+// slot, and only a refused response freezes. A request is taken in three
+// advancing cycles of four, numbered and loaded into stage 1, and the bank
+// hashes of its key are ready one stage later.
 module plm_frontend
   import plm_pkg::*;
 (
@@ -24,6 +24,7 @@ module plm_frontend
 
   logic output_ready;
   logic advance_q;
+  logic [1:0] next_phase;
   logic [1:0] phase_q;
   logic [SEQ_W-1:0] accept_count_q;
   logic accepted;
@@ -61,17 +62,15 @@ module plm_frontend
   // A bubble at the head of the output buffer counts as taken. Waiting for
   // resp_ready there would hang a sink that raises ready only after valid.
   assign output_ready = resp_ready || !resp_valid;
+  assign next_phase = advance_q ? phase_q + 1'b1 : phase_q;
 
-  // Marked to keep, because Yosys would otherwise merge these flops with the
-  // identical copies in the other units
-  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
       phase_q   <= '0;
     end else begin
       advance_q <= output_ready;
-      if (advance_q) phase_q <= phase_q + 1'b1;
+      phase_q   <= next_phase;
     end
   end
 
@@ -120,6 +119,7 @@ module plm_frontend
 
   // Outputs
   assign pipe.output_ready = output_ready;
+  assign pipe.next_phase = next_phase;
   assign pipe.advance = advance_q;
   assign pipe.phase = phase_q;
   assign pipe.accept_count = accept_count_q;

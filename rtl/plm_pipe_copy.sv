@@ -1,30 +1,49 @@
-// Advance and slot phase registers of one unit. Every copy loads the same
-// output-ready term and resets like the front end's, so all of them agree in
-// every cycle while each drives the enables of its own unit only.
+// Advance, slot phase and initialization registers of one unit. Every copy
+// loads the same three terms and resets like the front end's registers, so all
+// copies agree in every cycle while each drives the enables of its own unit
+// only.
 module plm_pipe_copy (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            output_ready,
-          plm_pipe_if.copy pipe
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  output_ready,
+    input logic            [1:0] next_phase,
+    input logic                  init_next,
+          plm_pipe_if.copy       pipe
 );
 
-  logic       advance_q;
-  logic [1:0] phase_q;
+  plm_keep_reg #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_advance (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (output_ready),
+      .q    (pipe.advance)
+  );
 
-  // Yosys merges identical flops, which would give the whole die one advance
-  // register again, so the block is marked to keep every copy as it is.
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      advance_q <= 1'b0;
-      phase_q   <= '0;
-    end else begin
-      advance_q <= output_ready;
-      if (advance_q) phase_q <= phase_q + 1'b1;
-    end
-  end
+  plm_keep_reg #(
+      .WIDTH(2),
+      .RESET(1'b1)
+  ) u_phase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (next_phase),
+      .q    (pipe.phase)
+  );
 
-  assign pipe.advance = advance_q;
-  assign pipe.phase   = phase_q;
+  // Busy from reset until the sweeps are done
+  plm_keep_reg #(
+      .WIDTH      (1),
+      .RESET      (1'b1),
+      .RESET_VALUE(1'b1)
+  ) u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (init_next),
+      .q    (pipe.init_busy)
+  );
 
 endmodule

@@ -89,7 +89,6 @@ module plm_update_engine
   logic     [       SEQ_W-1:0] fence_q;
   logic                        fence_reached_q;
   logic                        sweep_busy;
-  logic                        init_busy_q;
 
   // Decode
   logic                        decode_v6;
@@ -159,10 +158,10 @@ module plm_update_engine
   assign decode_part2 = decode_v6 && cmd_q.len > LEN_W'(PART2_BASE_LEN);
 
   // Stream ports, quiet from the first cycle of reset
-  assign cmd_ready = rst_n && state_q == E_IDLE && !cmd_held_q && !cpl_valid_q && !init_busy_q;
+  assign cmd_ready = rst_n && state_q == E_IDLE && !cmd_held_q && !cpl_valid_q && !pipe.init_busy;
   assign cpl_valid = rst_n && cpl_valid_q;
   assign cpl = cpl_q;
-  assign pipe.init_busy = init_busy_q;
+  assign pipe.init_next = sweep_busy || short_sweep_busy || bank_sweep_busy;
   assign fence_reached = fence_reached_q;
 
   // Expansion unit
@@ -417,9 +416,7 @@ module plm_update_engine
     if (!rst_n) begin
       cmd_held_q  <= 1'b0;
       cpl_valid_q <= 1'b0;
-      init_busy_q <= 1'b1;
     end else begin
-      init_busy_q <= sweep_busy || short_sweep_busy || bank_sweep_busy;
       if (cmd_valid && cmd_ready) cmd_held_q <= 1'b1;
       else if (pipe.advance && state_q == E_IDLE) cmd_held_q <= 1'b0;
       if (pipe.advance && state_q == E_COMPLETE) cpl_valid_q <= 1'b1;

@@ -1,4 +1,4 @@
-// Assertions for the advance and slot phase copies of plm_core
+// Assertions for the advance, slot phase and initialization copies of plm_core
 module plm_pipe_copy_check #(
     parameter int unsigned COPIES = 8
 ) (
@@ -6,8 +6,11 @@ module plm_pipe_copy_check #(
     input logic                   rst_n,
     input logic                   advance,
     input logic [       1:0]      phase,
+    input logic                   init_busy,
+    input logic                   status_init_busy,
     input logic [COPIES-1:0]      copy_advance,
-    input logic [COPIES-1:0][1:0] copy_phase
+    input logic [COPIES-1:0][1:0] copy_phase,
+    input logic [COPIES-1:0]      copy_init
 );
 
   default clocking @(posedge clk);
@@ -21,25 +24,34 @@ module plm_pipe_copy_check #(
     assert property (copy_advance[i] == advance);
     a_phase_equal :
     assert property (copy_phase[i] == phase);
+    a_init_equal :
+    assert property (copy_init[i] == init_busy);
   end
 
-  // Out of reset frozen at phase 0, which the copies then follow
+  a_status_init_equal :
+  assert property (status_init_busy == init_busy);
+
+  // Out of reset frozen at phase 0 and busy, which the copies then follow
   logic reset_q;
 
   always_ff @(posedge clk) reset_q <= !rst_n;
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff (1'b0) reset_q && rst_n |-> !advance && phase == '0);
+  assert property (@(posedge clk) disable iff (1'b0)
+      reset_q && rst_n |-> !advance && phase == '0 && init_busy);
 
 endmodule
 
 bind plm_core plm_pipe_copy_check #(
     .COPIES(COPIES)
 ) u_plm_pipe_copy_check (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .advance     (frontend_pipe.advance),
-    .phase       (frontend_pipe.phase),
-    .copy_advance(copy_advance),
-    .copy_phase  (copy_phase)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .advance         (frontend_pipe.advance),
+    .phase           (frontend_pipe.phase),
+    .init_busy       (frontend_pipe.init_busy),
+    .status_init_busy(init_busy),
+    .copy_advance    (copy_advance),
+    .copy_phase      (copy_phase),
+    .copy_init       (copy_init)
 );
