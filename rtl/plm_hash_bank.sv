@@ -1,10 +1,11 @@
 // One long bank with two sub-table RAMs of four-entry buckets and a 16-entry
-// stash in flops. A lookup reads its two buckets in ISSUE_STAGE, registers the
-// data, compares the eight entries and the stash against the key (masked by
-// the caller) and selects the data in the stage after, so hit and data are
-// valid four stages after the issue. The update side reaches both RAMs in the
-// slot cycle of the issue stage and writes the stash directly. Its stash query
-// borrows the stash comparators whenever the compare stage holds no lookup.
+// stash in flops. A lookup issues both bucket reads in ISSUE_STAGE, compares
+// the eight entries straight from the RAM output registers and the stash
+// against the key (masked by the caller) LAT_BANK stages later, and selects
+// the data in the stage after, so hit and data are valid BANK_STAGES after the
+// issue. The update side reaches both RAMs in the slot cycle of the issue
+// stage, and its stash query borrows the comparators whenever the compare
+// stage holds no lookup.
 module plm_hash_bank
   import plm_pkg::*;
 #(
@@ -59,7 +60,7 @@ module plm_hash_bank
   logic    [       SUBS-1:0]                port_write;
   logic    [       SUBS-1:0][   ADDR_W-1:0] port_addr;
   bucket_t [       SUBS-1:0]                port_wdata;
-  logic    [       SUBS-1:0]                read_pending_q;
+  logic    [   LAT_BANK-1:0][     SUBS-1:0] slot_read_q;
 
   // RAM side
   logic    [       SUBS-1:0]                ram_en;
@@ -69,9 +70,8 @@ module plm_hash_bank
 
   // Probe pipeline
   logic                                     probe_read;
-  logic                                     probe_data_q;
+  logic    [   LAT_BANK-1:0]                probe_stage_q;
   logic                                     probe_compare_q;
-  bucket_t [       SUBS-1:0]                bucket_q;
   logic    [       WAYS-1:0]                way_match;
   logic    [       WAYS-1:0]                way_match_q;
   logic    [       WAYS-1:0][DATA_BITS-1:0] way_data_q;
@@ -85,6 +85,12 @@ module plm_hash_bank
   logic    [  DATA_BITS-1:0]                select_data;
   logic                                     cand_hit_q;
   logic    [  DATA_BITS-1:0]                hit_data_q;
+
+  // Update query answer held for one advance
+  logic                                     query_held_q;
+  logic                                     query_hit_q;
+  logic    [STASH_IDX_W-1:0]                query_index_q;
+  logic    [  DATA_BITS-1:0]                query_data_q;
 
   // Stash
   logic    [STASH_DEPTH-1:0]                stash_valid_q;
@@ -113,65 +119,63 @@ module plm_hash_bank
 
   for (genvar sub = 0; sub < SUBS; sub++) begin : g_sub
     plm_ram #(
-        .DEPTH(BUCKETS),
-        .WIDTH(BUCKET_W)
+        .DEPTH  (BUCKETS),
+        .WIDTH  (BUCKET_W),
+        .LATENCY(LAT_BANK)
     ) u_ram (
-        .clk  (clk),
+        .clk    (clk),
         .rst_n  (rst_n),
         .advance(pipe.advance),
-        .en   (ram_en[sub]),
-        .write(ram_write[sub]),
-        .addr (ram_addr[sub]),
-        .wdata(port_wdata[sub]),
-        .rdata(ram_rdata[sub])
+        .en     (ram_en[sub]),
+        .write  (ram_write[sub]),
+        .addr   (ram_addr[sub]),
+        .wdata  (port_wdata[sub]),
+        .rdata  (ram_rdata[sub])
     );
   end
 
   // Slot read return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending_q <= '0;
+      slot_read_q <= '0;
     end else if (pipe.advance) begin
       for (int sub = 0; sub < SUBS; sub++) begin
-        read_pending_q[sub] <= slot && port_req[sub] && !port_write[sub];
+        slot_read_q[0][sub] <= slot && port_req[sub] && !port_write[sub];
       end
+      for (int stage = 1; stage < LAT_BANK; stage++) slot_read_q[stage] <= slot_read_q[stage-1];
     end
   end
 
-  assign sub0_port.rvalid = read_pending_q[0] && pipe.advance;
-  assign sub1_port.rvalid = read_pending_q[1] && pipe.advance;
+  assign sub0_port.rvalid = slot_read_q[LAT_BANK-1][0] && pipe.advance;
+  assign sub1_port.rvalid = slot_read_q[LAT_BANK-1][1] && pipe.advance;
   assign sub0_port.rdata  = ram_rdata[0];
   assign sub1_port.rdata  = ram_rdata[1];
 
-  // Read and data stages
+  // Lookup valid up to the compare stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      probe_data_q <= 1'b0;
-      probe_compare_q <= 1'b0;
+      probe_stage_q <= '0;
     end else if (pipe.advance) begin
-      probe_data_q <= issue_valid && issue_enable;
-      probe_compare_q <= probe_data_q;
+      probe_stage_q[0] <= issue_valid && issue_enable;
+      for (int stage = 1; stage < LAT_BANK; stage++) probe_stage_q[stage] <= probe_stage_q[stage-1];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pipe.advance) bucket_q <= ram_rdata;
-  end
+  assign probe_compare_q = probe_stage_q[LAT_BANK-1];
 
   // Compare stage
   always_comb begin
     for (int sub = 0; sub < SUBS; sub++) begin
       for (int way = 0; way < BUCKET_WAYS; way++) begin
-        way_match[sub*BUCKET_WAYS+way] = probe_compare_q && bucket_q[sub][way].valid
-            && ((bucket_q[sub][way].key ^ compare_key) & PREFIX_MASK) == '0;
+        way_match[sub*BUCKET_WAYS+way] = probe_compare_q && ram_rdata[sub][way].valid
+            && ((ram_rdata[sub][way].key ^ compare_key) & PREFIX_MASK) == '0;
       end
     end
   end
 
-  // The update query is answered in the cycles that the compare stage has no
-  // lookup, among them the slot bubble two advances after the slot read, which
-  // is where plm_update_bank takes it. Stash keys are unique, so at most one
-  // entry matches and AND-OR trees give its data and index.
+  // The update query takes the stash comparators whenever the compare stage
+  // has no lookup. Stash keys are unique, so at most one entry matches and
+  // AND-OR trees give its data and index.
   assign stash_compare_key = probe_compare_q ? compare_key : stash.query_key;
 
   always_comb begin
@@ -185,10 +189,31 @@ module plm_hash_bank
     end
   end
 
-  assign stash.query_valid = !probe_compare_q;
-  assign stash.query_hit   = |stash_equal;
-  assign stash.query_index = stash_index;
-  assign stash.query_data  = stash_data;
+  // The answer of a free compare stage is also held for the advance after it,
+  // because plm_update_bank takes its bucket words at the advance that ends
+  // the slot bubble's compare stage and looks at the stash one advance later,
+  // when a lookup may already sit there. A stash write at that advance voids
+  // the held answer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_held_q <= 1'b0;
+    end else if (pipe.advance) begin
+      query_held_q <= !probe_compare_q && !stash.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.advance && !probe_compare_q) begin
+      query_hit_q   <= |stash_equal;
+      query_index_q <= stash_index;
+      query_data_q  <= stash_data;
+    end
+  end
+
+  assign stash.query_valid = !probe_compare_q || query_held_q;
+  assign stash.query_hit   = probe_compare_q ? query_hit_q : |stash_equal;
+  assign stash.query_index = probe_compare_q ? query_index_q : stash_index;
+  assign stash.query_data  = probe_compare_q ? query_data_q : stash_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,7 +229,7 @@ module plm_hash_bank
     if (pipe.advance) begin
       for (int sub = 0; sub < SUBS; sub++) begin
         for (int way = 0; way < BUCKET_WAYS; way++) begin
-          way_data_q[sub*BUCKET_WAYS+way] <= bucket_q[sub][way].data;
+          way_data_q[sub*BUCKET_WAYS+way] <= ram_rdata[sub][way].data;
         end
       end
       stash_data_q <= stash_data;

@@ -6,6 +6,9 @@ interface plm_stash_if #(
   import plm_pkg::*;
 
   logic [ KEY_BITS-1:0]   query_key;
+  // Valid while the bank's compare stage holds no lookup, and for one advance
+  // after such a stage with the answer held from it. The held answer belongs to
+  // the key of that stage, so the master must not change its key in between.
   logic                   query_valid;
   logic                   query_hit;
   logic [STASH_IDX_W-1:0] query_index;

@@ -13,7 +13,7 @@ module plm_hash_bank_check
     input logic                                                          issue_valid,
     input logic [            1:0]                                        ram_en,
     input logic                                                          probe_compare_q,
-    input logic [            1:0][BUCKET_WAYS-1:0][KEY_BITS+DATA_BITS:0] bucket_q,
+    input logic [            1:0][BUCKET_WAYS-1:0][KEY_BITS+DATA_BITS:0] ram_rdata,
     input logic [   KEY_BITS-1:0]                                        compare_key,
     input logic [STASH_DEPTH-1:0]                                        stash_valid_q,
     input logic [STASH_DEPTH-1:0][   KEY_BITS-1:0]                       stash_key_q,
@@ -23,6 +23,11 @@ module plm_hash_bank_check
     input logic                                                          stash_write_valid,
     input logic [   KEY_BITS-1:0]                                        stash_write_key,
     input logic [  DATA_BITS-1:0]                                        stash_write_data,
+    input logic [   KEY_BITS-1:0]                                        query_key,
+    input logic                                                          query_valid,
+    input logic                                                          query_hit,
+    input logic [STASH_IDX_W-1:0]                                        query_index,
+    input logic [  DATA_BITS-1:0]                                        query_data,
     input logic [  STASH_IDX_W:0]                                        stash_used,
     input logic                                                          stash_free_found,
     input logic [STASH_IDX_W-1:0]                                        stash_free_index,
@@ -46,7 +51,7 @@ module plm_hash_bank_check
 
   entry_t [1:0][BUCKET_WAYS-1:0] bucket;
 
-  assign bucket = bucket_q;
+  assign bucket = ram_rdata;
 
   function automatic logic same_key(input logic [KEY_BITS-1:0] left,
                                     input logic [KEY_BITS-1:0] right);
@@ -140,6 +145,35 @@ module plm_hash_bank_check
     end
   end
 
+  // Stash answer to the update query, searched in the model
+  logic                   query_model_hit;
+  logic [STASH_IDX_W-1:0] query_model_index;
+  logic [  DATA_BITS-1:0] query_model_data;
+  logic                   query_last_hit_q;
+  logic [STASH_IDX_W-1:0] query_last_index_q;
+  logic [  DATA_BITS-1:0] query_last_data_q;
+
+  always_comb begin
+    query_model_hit   = 1'b0;
+    query_model_index = '0;
+    query_model_data  = '0;
+    for (int entry = 0; entry < STASH_DEPTH; entry++) begin
+      if (model_valid_q[entry] && same_key(model_key_q[entry], query_key)) begin
+        query_model_hit   = 1'b1;
+        query_model_index = STASH_IDX_W'(entry);
+        query_model_data  = model_data_q[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      query_last_hit_q   <= query_model_hit;
+      query_last_index_q <= query_model_index;
+      query_last_data_q  <= query_model_data;
+    end
+  end
+
   // The answer of a probe leaves the bank two advances after its compare
   logic                 select_valid_q;
   logic                 select_hit_q;
@@ -194,6 +228,33 @@ module plm_hash_bank_check
         answer_hit_q,
         answer_data_q
     );
+
+  // Update query, answered live in a free compare stage and held for the
+  // advance after it
+  a_query_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !probe_compare_q |-> query_valid && query_hit == query_model_hit
+        && (!query_hit || query_index == query_model_index && query_data == query_model_data))
+  else
+    $error(
+        "%m: stash query of key %h answered hit %0b entry %0d", query_key, query_hit, query_index
+    );
+
+  a_query_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_compare_q && query_valid |-> query_hit == query_last_hit_q
+        && (!query_hit || query_index == query_last_index_q && query_data == query_last_data_q))
+  else
+    $error(
+        "%m: held stash answer hit %0b entry %0d differs from the last query",
+        query_hit,
+        query_index
+    );
+
+  a_query_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    advance && probe_compare_q |=> !(probe_compare_q && query_valid))
+  else $error("%m: stash answer held past one advance");
 
   // Stash
   a_stash_storage :
@@ -257,7 +318,7 @@ bind plm_hash_bank plm_hash_bank_check #(
     .issue_valid       (issue_valid),
     .ram_en            (ram_en),
     .probe_compare_q   (probe_compare_q),
-    .bucket_q          (bucket_q),
+    .ram_rdata         (ram_rdata),
     .compare_key       (compare_key),
     .stash_valid_q     (stash_valid_q),
     .stash_key_q       (stash_key_q),
@@ -267,6 +328,11 @@ bind plm_hash_bank plm_hash_bank_check #(
     .stash_write_valid (stash.write_valid),
     .stash_write_key   (stash.write_key),
     .stash_write_data  (stash.write_data),
+    .query_key         (stash.query_key),
+    .query_valid       (stash.query_valid),
+    .query_hit         (stash.query_hit),
+    .query_index       (stash.query_index),
+    .query_data        (stash.query_data),
     .stash_used        (stash.used),
     .stash_free_found  (stash.free_found),
     .stash_free_index  (stash.free_index),
