@@ -1,9 +1,9 @@
 // Probe stages of the eight IPv4 long banks. We carry the lookup key, its valid
 // bit and the bank hashes from the front end down to the issue stage of each
-// bank group (/29 to /32 in stage 6, /25 to /28 in stage 10). The high group
-// is reduced to its longest hit as soon as its candidates are ready and delayed
-// to stage 14, where it is merged with the low group into one candidate. In
-// plm_ds only IPv4 lookups probe, and the candidate waits for stage 25.
+// bank group (/29 to /32 in ST_BANK_HI_ISSUE, /25 to /28 in ST_BANK_LO_ISSUE).
+// The high group is reduced to its longest hit as soon as it is ready and
+// waits in registers for the low group, and the merged candidate waits for the
+// resolve stage. In plm_ds only IPv4 lookups probe.
 module plm_hash_probe
   import plm_pkg::*;
 #(
@@ -22,10 +22,10 @@ module plm_hash_probe
 
   localparam int unsigned ADDR_W = $clog2(BANK_BUCKETS);
   localparam int unsigned HI_FIRST_BANK = V4_BANKS / 2;
-  localparam int unsigned HI_READY = ST_BANK_HI_ISSUE + 4;
-  localparam int unsigned LO_READY = ST_BANK_LO_ISSUE + 4;
+  localparam int unsigned HI_READY = ST_BANK_HI_ISSUE + BANK_STAGES;
+  localparam int unsigned LO_READY = ST_BANK_LO_ISSUE + BANK_STAGES;
   localparam int unsigned FIRST_STAGE = 2;
-  localparam int unsigned KEY_LAST_STAGE = ST_BANK_LO_ISSUE + 2;
+  localparam int unsigned KEY_LAST_STAGE = ST_BANK_LO_ISSUE + LAT_BANK;
   localparam int unsigned RESOLVE = st_resolve(DUAL_STACK);
 
   logic                 valid_q    [FIRST_STAGE:ST_BANK_LO_ISSUE];
@@ -35,8 +35,8 @@ module plm_hash_probe
   cand_t                hi_q       [         HI_READY+1:LO_READY];
   cand_t                merged;
 
-  if (LO_READY != ST_RESOLVE) begin : g_schedule_error
-    $error("low bank group must be ready in ST_RESOLVE");
+  if (HI_READY >= LO_READY || LO_READY > RESOLVE) begin : g_schedule_error
+    $error("bank groups must be ready in the order high, low, resolve");
   end
 
   // Lookup valid and key
@@ -96,7 +96,7 @@ module plm_hash_probe
         .issue_valid (valid_q[ISSUE]),
         .issue_enable(gate.enable[b]),
         .issue_index (index_q[INDEX_STAGES-1]),
-        .compare_key (v4_mask(key_q[ISSUE+2], LEN)),
+        .compare_key (v4_mask(key_q[ISSUE+LAT_BANK], LEN)),
         .sub0_port   (bank_port[2*b]),
         .sub1_port   (bank_port[2*b+1]),
         .stash       (stash[b]),
@@ -128,7 +128,7 @@ module plm_hash_probe
     end
   end
 
-  // Merge in stage 14
+  // Merge when the low group is ready
   always_comb begin
     merged = '0;
     for (int b = 0; b < HI_FIRST_BANK; b++) begin
@@ -137,7 +137,7 @@ module plm_hash_probe
     if (hi_q[LO_READY].hit) merged = hi_q[LO_READY];
   end
 
-  if (DUAL_STACK) begin : g_resolve_delay
+  if (RESOLVE > LO_READY) begin : g_resolve_delay
     cand_t merged_q[LO_READY+1:RESOLVE];
 
     always_ff @(posedge clk) begin
