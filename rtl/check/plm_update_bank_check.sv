@@ -197,11 +197,34 @@ module plm_update_bank_check
     ));
   end
 
-  // Read data comes in the first advancing cycle after the slot
+  // Read data comes LAT_BANK advances after the slot
   for (genvar s = 0; s < 2; s++) begin : g_read
+    logic                read_issued;
+    logic [LAT_BANK-1:0] read_age_q;
+
+    always_comb begin
+      read_issued = 1'b0;
+      for (int p = s; p < 2 * BANKS; p += 2) begin
+        if (advance && port_slot[p] && port_req[p] && !sub_write[s]) read_issued = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_age_q <= '0;
+      end else if (advance) begin
+        read_age_q[0] <= read_issued;
+        for (int age = 1; age < LAT_BANK; age++) read_age_q[age] <= read_age_q[age-1];
+      end
+    end
+
     a_read_data :
     assert property (@(posedge clk) disable iff (!rst_n)
-      read_pending[s] && advance |-> sub_rvalid[s]);
+      read_pending[s] && advance && read_age_q[LAT_BANK-1] |-> sub_rvalid[s]);
+
+    a_read_timing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sub_rvalid[s] |-> read_pending[s] && read_age_q[LAT_BANK-1]);
   end
 
   // A bucket word never holds one key twice
