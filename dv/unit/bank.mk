@@ -4,7 +4,7 @@
 # bucket count, seed and arguments, and a wide run its group as well.
 UNIT_BANK_DIR ?= $(BUILD)/unit_bank
 UNIT_BANK_JOBS ?= 2
-UNIT_BANK_RUNS ?= small_fill small_frozen wide_fill
+UNIT_BANK_RUNS ?= small_fill small_frozen small_busy wide_fill
 
 UNIT_BANK_BUCKETS_small_fill := 8
 UNIT_BANK_SEED_small_fill := 1
@@ -14,6 +14,13 @@ UNIT_BANK_BUCKETS_small_frozen := 8
 UNIT_BANK_SEED_small_frozen := 2
 UNIT_BANK_ARGS_small_frozen := +ops=6000 +advance_pct=35 +lookup_pct=60 +min_moves=500 \
 	+min_stash=200 +min_full=100
+
+# A lookup in every cycle but the slot, all banks enabled, so the compare
+# stage is free only in the slot bubble
+UNIT_BANK_BUCKETS_small_busy := 8
+UNIT_BANK_SEED_small_busy := 8
+UNIT_BANK_ARGS_small_busy := +ops=4000 +advance_pct=75 +lookup_pct=100 +min_moves=200 \
+	+min_stash=50 +min_full=20
 
 UNIT_BANK_BUCKETS_wide_fill := 64
 UNIT_BANK_SEED_wide_fill := 3

@@ -310,8 +310,8 @@ module tb_bank;
           copies = 0;
           for (int s = 0; s < 2; s++) begin
             index = ADDR_W'(v4_bank_hash(b, s, key));
-            word  = (s == 0) ? u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_flops.mem[index]
-                             : u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_flops.mem[index];
+            word  = (s == 0) ? u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_pipelined.g_group[0].g_flops.mem[index]
+                             : u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
             for (int w = 0; w < BUCKET_WAYS; w++) begin
               if (word[w].valid && word[w].key == key) begin
                 copies++;
@@ -346,9 +346,9 @@ module tb_bank;
           valid_total = 0;
           for (int i = 0; i < BUCKETS; i++) begin
             for (int w = 0; w < BUCKET_WAYS; w++) begin
-              word = u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_flops.mem[i];
+              word = u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_pipelined.g_group[0].g_flops.mem[i];
               if (word[w].valid) valid_total++;
-              word = u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_flops.mem[i];
+              word = u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_pipelined.g_group[0].g_flops.mem[i];
               if (word[w].valid) valid_total++;
             end
           end
@@ -385,6 +385,18 @@ module tb_bank;
         op_stash_write <= 1'b1;
         op_stash_level <= int'(u_dut.level_q);
       end
+    end
+  end
+
+  // The stash answer must be there when the returned bucket words are, so an
+  // advance in S_PROBE with the port idle is a lost advance
+  longint probe_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && advance_q && u_dut.state_q.name() == "S_PROBE" && !u_dut.port_busy
+        && !u_dut.stash_answer_all[u_dut.bank_q]) begin
+      probe_waits++;
+      fail($sformatf("bank %0d op waits in S_PROBE for the stash answer", u_dut.bank_q));
     end
   end
 
@@ -601,6 +613,7 @@ module tb_bank;
       $display("stash places after a walk to level %0d: %0d", l, stash_level[l]);
     end
     $display("%0d lookups checked, %0d cycles with a key in two places", checked, split_cycles);
+    $display("%0d advances waiting in S_PROBE for the stash answer", probe_waits);
 
     if (checked == 0) fail("no lookup checked");
     if (move_writes < min_moves)

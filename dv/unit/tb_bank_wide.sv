@@ -106,12 +106,13 @@ module tb_bank_wide;
     end
   end
 
-  // Bucket RAMs behind the slot ports. Lookup reads at random addresses in
-  // other advancing cycles move the RAM output, as the probe does, so read
-  // data is good only in the first advancing cycle after the slot.
+  // Bucket RAMs behind the slot ports. A read returns LAT_BANK advances after
+  // its slot, and in the other advancing cycles the output moves on to the
+  // word of a lookup at a random address or to zero, as the probe's RAM does,
+  // so read data is good only in the advancing cycle that returns it.
   word_t mem[BANKS][2][BUCKETS];
-  word_t rdata_q[PORTS];
-  bit read_pending_q[PORTS];
+  word_t rdata_q[PORTS][LAT_BANK];
+  bit read_pending_q[PORTS][LAT_BANK];
   logic slot;
   logic [PORTS-1:0] port_write;
 
@@ -119,33 +120,41 @@ module tb_bank_wide;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign bank_mem[p].slot = slot;
-    assign bank_mem[p].rvalid = read_pending_q[p] && advance_q;
-    assign bank_mem[p].rdata = rdata_q[p];
+    assign bank_mem[p].rvalid = read_pending_q[p][LAT_BANK-1] && advance_q;
+    assign bank_mem[p].rdata = rdata_q[p][LAT_BANK-1];
     assign port_write[p] = slot && bank_mem[p].req && bank_mem[p].write;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        read_pending_q[p] <= 1'b0;
+        for (int stage = 0; stage < LAT_BANK; stage++) read_pending_q[p][stage] <= 1'b0;
       end else if (advance_q) begin
-        read_pending_q[p] <= slot && bank_mem[p].req && !bank_mem[p].write;
+        read_pending_q[p][0] <= slot && bank_mem[p].req && !bank_mem[p].write;
+        for (int stage = 1; stage < LAT_BANK; stage++) begin
+          read_pending_q[p][stage] <= read_pending_q[p][stage-1];
+          rdata_q[p][stage] <= rdata_q[p][stage-1];
+        end
         if (slot && bank_mem[p].req) begin
           if (bank_mem[p].write) mem[p/2][p%2][bank_mem[p].addr] <= bank_mem[p].wdata;
-          else rdata_q[p] <= mem[p/2][p%2][bank_mem[p].addr];
+          rdata_q[p][0] <= bank_mem[p].write ? '0 : mem[p/2][p%2][bank_mem[p].addr];
         end else if ($urandom_range(1) == 0) begin
-          rdata_q[p] <= mem[p/2][p%2][$urandom_range(BUCKETS-1)];
+          rdata_q[p][0] <= mem[p/2][p%2][$urandom_range(BUCKETS-1)];
+        end else begin
+          rdata_q[p][0] <= '0;
         end
       end
     end
   end
 
   // Stash model, the lowest matching or free entry first. A bank answers a
-  // query only while its compare stage holds no lookup, so the model answers
-  // in the slot's bubble, two advances after the slot, and gives noise in
-  // every other cycle.
-  logic stash_answer;
+  // query while its compare stage holds no lookup, and holds that answer for
+  // one advance unless the stash is written. The model takes the worst case,
+  // a lookup in every cycle but the slot, so it answers in the slot's bubble
+  // LAT_BANK advances after the slot and in the advance after, and gives noise
+  // in every other cycle.
+  logic stash_free_stage;
   logic [63:0] stash_noise_q;
 
-  assign stash_answer = phase_q == SLOT_PHASE + 2'd2;
+  assign stash_free_stage = phase_q == SLOT_PHASE + 2'(LAT_BANK);
 
   always @(posedge clk) stash_noise_q <= {$urandom, $urandom};
 
@@ -154,24 +163,30 @@ module tb_bank_wide;
   data_t stash_data[BANKS][STASH_DEPTH];
   logic [BANKS-1:0] stash_write;
   logic [BANKS-1:0][STASH_IDX_W:0] stash_used;
+  logic [BANKS-1:0] live_hit;
+  logic [BANKS-1:0][STASH_IDX_W-1:0] live_index;
+  data_t [BANKS-1:0] live_data;
+  logic [BANKS-1:0] held_q;
+  logic [BANKS-1:0] held_hit_q;
+  logic [BANKS-1:0][STASH_IDX_W-1:0] held_index_q;
+  data_t [BANKS-1:0] held_data_q;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_stash
     assign stash_write[b] = stash[b].write && advance_q;
     assign stash_used[b]  = stash[b].used;
 
     always_comb begin
-      stash[b].query_valid = stash_answer;
-      stash[b].query_hit = 1'b0;
-      stash[b].query_index = '0;
-      stash[b].query_data = '0;
+      live_hit[b] = 1'b0;
+      live_index[b] = '0;
+      live_data[b] = '0;
       stash[b].free_found = 1'b0;
       stash[b].free_index = '0;
       stash[b].used = '0;
       for (int e = STASH_DEPTH - 1; e >= 0; e--) begin
         if (stash_valid[b][e] && stash_key[b][e] == stash[b].query_key) begin
-          stash[b].query_hit   = 1'b1;
-          stash[b].query_index = STASH_IDX_W'(e);
-          stash[b].query_data  = stash_data[b][e];
+          live_hit[b]   = 1'b1;
+          live_index[b] = STASH_IDX_W'(e);
+          live_data[b]  = stash_data[b][e];
         end
         if (!stash_valid[b][e]) begin
           stash[b].free_found = 1'b1;
@@ -179,10 +194,35 @@ module tb_bank_wide;
         end
         if (stash_valid[b][e]) stash[b].used = stash[b].used + 1'b1;
       end
-      if (!stash_answer) begin
+
+      if (stash_free_stage) begin
+        stash[b].query_valid = 1'b1;
+        stash[b].query_hit = live_hit[b];
+        stash[b].query_index = live_index[b];
+        stash[b].query_data = live_data[b];
+      end else if (held_q[b]) begin
+        stash[b].query_valid = 1'b1;
+        stash[b].query_hit = held_hit_q[b];
+        stash[b].query_index = held_index_q[b];
+        stash[b].query_data = held_data_q[b];
+      end else begin
+        stash[b].query_valid = 1'b0;
         stash[b].query_hit = stash_noise_q[0];
         stash[b].query_index = stash_noise_q[1+:STASH_IDX_W];
         stash[b].query_data = DATA_BITS'(stash_noise_q[63:8]);
+      end
+    end
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        held_q[b] <= 1'b0;
+      end else if (advance_q) begin
+        held_q[b] <= stash_free_stage && !stash_write[b];
+        if (stash_free_stage) begin
+          held_hit_q[b]   <= live_hit[b];
+          held_index_q[b] <= live_index[b];
+          held_data_q[b]  <= live_data[b];
+        end
       end
     end
 
@@ -194,6 +234,18 @@ module tb_bank_wide;
         stash_key[b][stash[b].write_index]   <= stash[b].write_key;
         stash_data[b][stash[b].write_index]  <= stash[b].write_data;
       end
+    end
+  end
+
+  // The stash answer must be there when the returned bucket words are, so an
+  // advance in S_PROBE with the port idle is a lost advance
+  longint probe_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && advance_q && u_dut.state_q.name() == "S_PROBE" && !u_dut.port_busy
+        && !u_dut.stash_answer_all[u_dut.bank_q]) begin
+      probe_waits++;
+      fail($sformatf("bank %0d op waits in S_PROBE for the stash answer", u_dut.bank_q));
     end
   end
 
@@ -583,6 +635,7 @@ module tb_bank_wide;
              inserts, move_writes, longest_chain, stash_places, fulls);
     $display("%0d finds hit, %0d stash removes or modifies, %0d cycles with a key in two places",
              finds_hit, stash_ops, split_cycles);
+    $display("%0d advances waiting in S_PROBE for the stash answer", probe_waits);
 
     if (finds_hit == 0) fail("no find hit");
     if (move_writes < min_moves)
