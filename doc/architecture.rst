@@ -149,10 +149,11 @@ neither compares them nor keeps them in the stash.
 The update unit has no stash comparators of its own. Whenever the compare
 stage of a bank holds no lookup, the bank's stash comparators take the update
 unit's key instead of the lookup key, and the bank flags its answer as valid.
-The update slot always leaves such a cycle where the update unit needs it. The
-slot is a bubble in the issue stage, and it reaches the compare stage two
-advances later, which is the cycle in which the update unit holds the bucket
-words of that slot read and looks at the stash (see Trie and bank changes).
+The bank also registers that answer at the advance that ends such a stage and
+offers it, still flagged valid, for one more advance, unless the stash was
+written at that advance. The update slot is a bubble in the issue stage, and
+it reaches the compare stage LAT_BANK advances later, together with the
+bucket words of the slot read (see Trie and bank changes).
 
 Lookup pipeline
 ---------------
@@ -491,10 +492,14 @@ through the hold-back queue.
      - rewrite the one bank entry
 
 Every bank op starts with a read of its two home buckets in one slot. The
-words return in the next advance, and in the advance after that the bank
-unit compares them with its key and takes the stash answer that the bank
-gives from the slot's bubble in its compare stage. The bank unit waits for the
-answer to be flagged valid, which in this schedule never costs a cycle.
+words return LAT_BANK advances (two) after the slot, at the advance that ends
+the compare stage of the slot's bubble. The bank unit registers them there and
+compares them with its key in the next advance. By then a lookup may sit in
+the compare stage, so the bank unit takes the stash answer that the bank
+registered from the bubble's compare stage and holds for that one advance.
+The bank unit waits for the answer to be flagged valid, which in this schedule
+never costs an advance. The bank unit testbench checks this with a lookup in
+every cycle but the slot (``make unit_bank``, run small_busy).
 
 A cuckoo move first writes the moved entry into its other bucket and then
 overwrites its old place, so a lookup finds it in one of the two at every
