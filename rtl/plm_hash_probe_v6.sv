@@ -1,8 +1,8 @@
 // Probe stages of the IPv6 tables in plm_ds: the root hash, the four link banks
 // and the sixteen IPv6 long banks. We hash the key in stage 1 and probe the
-// root hash in stage 2, which gives part two its QL1 pointer and gives the link
-// banks their lengths in stage 6. The link hashes are finished there and the
-// link banks probed from stage 7, and each IPv6 bank group issues when its gate
+// root hash in DS_ST_ROOT_ISSUE, whose hit gives part two its QL1 pointer and
+// the link banks their lengths. The link hashes are finished there, the link
+// banks issue in the next stage, and each IPv6 bank group issues when its gate
 // is ready. The longest hit so far is carried down as one candidate and merged
 // with each bank group as it is ready, up to the resolve stage.
 module plm_hash_probe_v6
@@ -34,15 +34,20 @@ module plm_hash_probe_v6
   localparam int unsigned LINK_TAIL_W = HALF_W + LEN_W;
 
   localparam int unsigned FIRST_STAGE = 2;
-  localparam int unsigned ROOT_READY = DS_ST_ROOT_ISSUE + 4;
-  localparam int unsigned LINK_READY = DS_ST_LINK_ISSUE + 4;
-  localparam int unsigned LINK_COMPARE = DS_ST_LINK_ISSUE + 2;
+  localparam int unsigned ROOT_READY = DS_ST_ROOT_ISSUE + BANK_STAGES;
+  localparam int unsigned LINK_READY = DS_ST_LINK_ISSUE + BANK_STAGES;
+  localparam int unsigned LINK_COMPARE = DS_ST_LINK_ISSUE + LAT_BANK;
   localparam int unsigned CARRY_FIRST = LINK_READY + 2;
   localparam int unsigned GROUP_SIZE = 4;
   localparam int unsigned GROUPS = V6_BANKS / GROUP_SIZE;
   localparam int unsigned LAST_ISSUE = ds_v6_bank_issue(0);
-  localparam int unsigned KEY_LAST_STAGE = LAST_ISSUE + 2;
+  localparam int unsigned KEY_LAST_STAGE = LAST_ISSUE + LAT_BANK;
   localparam int unsigned RESOLVE = DS_ST_RESOLVE;
+
+  // Stage in which the hits of bank group g (banks 4g to 4g + 3) are ready
+  function automatic int unsigned group_ready(int unsigned group);
+    return ds_v6_bank_issue(group * GROUP_SIZE) + BANK_STAGES;
+  endfunction
 
   if (ROOT_READY != DS_ST_QL1_ISSUE) begin : g_root_schedule_error
     $error("root hash result must be ready in DS_ST_QL1_ISSUE");
@@ -52,16 +57,23 @@ module plm_hash_probe_v6
     $error("link banks must issue one stage after the root hash result");
   end
 
-  if (CARRY_FIRST > ds_v6_bank_issue(V6_BANKS - 1) + 4) begin : g_carry_schedule_error
+  if (CARRY_FIRST > group_ready(GROUPS - 1)) begin : g_carry_schedule_error
     $error("link candidate must be reduced before the first IPv6 bank group is ready");
+  end
+
+  // The carried hit keeps its place only if the longer groups are ready first
+  for (genvar group = 1; group < GROUPS; group++) begin : g_group_schedule
+    if (group_ready(group - 1) <= group_ready(group)) begin : g_error
+      $error("IPv6 bank group %0d must be ready before the group of shorter lengths", group);
+    end
   end
 
   if (LINK_SLOTS != 4) begin : g_link_slots_error
     $error("the link reduction pairs exactly four slots");
   end
 
-  if (LAST_ISSUE + 4 != RESOLVE) begin : g_resolve_schedule_error
-    $error("last IPv6 bank group must be ready in DS_ST_RESOLVE");
+  if (group_ready(0) > RESOLVE) begin : g_resolve_schedule_error
+    $error("last IPv6 bank group must be ready by DS_ST_RESOLVE");
   end
 
   // Key bits that feed every hash output bit. Each tree equals bank_hash of
@@ -257,7 +269,7 @@ module plm_hash_probe_v6
       .issue_valid (v6_valid_q[DS_ST_ROOT_ISSUE]),
       .issue_enable(1'b1),
       .issue_index (root_hash_q),
-      .compare_key (key_high_q[DS_ST_ROOT_ISSUE+2][HALF_W-1-:ROOT_KEY_W]),
+      .compare_key (key_high_q[DS_ST_ROOT_ISSUE+LAT_BANK][HALF_W-1-:ROOT_KEY_W]),
       .sub0_port   (root_port[0]),
       .sub1_port   (root_port[1]),
       .stash       (root_stash[0]),
@@ -269,7 +281,7 @@ module plm_hash_probe_v6
   assign part2.hit = root_hit;
   assign part2.ql1_ptr = root_data.ql1_ptr;
 
-  // Link keys and hashes in stage 6
+  // Link keys and hashes
   always_comb begin
     for (int slot = 0; slot < LINK_SLOTS; slot++) begin
       link_on[slot] = root_hit && root_data.link_len[slot] != '0;
@@ -370,7 +382,7 @@ module plm_hash_probe_v6
       end
     end
 
-    assign compare_key = key_high_q[ISSUE+2] & LEN_MASK[KEY_W-1-:V6_BANK_KEY_W];
+    assign compare_key = key_high_q[ISSUE+LAT_BANK] & LEN_MASK[KEY_W-1-:V6_BANK_KEY_W];
 
     plm_hash_bank #(
         .KEY_BITS   (V6_BANK_KEY_W),
@@ -416,7 +428,7 @@ module plm_hash_probe_v6
     for (int stage = CARRY_FIRST; stage <= RESOLVE; stage++) begin
       carry_merged[stage] = carry_q[stage];
       for (int group = 0; group < GROUPS; group++) begin
-        if (stage == ds_v6_bank_issue(group * GROUP_SIZE) + 4 && !carry_q[stage].hit) begin
+        if (stage == group_ready(group) && !carry_q[stage].hit) begin
           carry_merged[stage] = group_longest[group];
         end
       end

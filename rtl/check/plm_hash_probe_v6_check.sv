@@ -18,7 +18,7 @@ module plm_hash_probe_v6_check
     input cand_t                              cand
 );
 
-  localparam int unsigned LINK_READY = DS_ST_LINK_ISSUE + 4;
+  localparam int unsigned LINK_READY = DS_ST_LINK_ISSUE + BANK_STAGES;
   localparam int unsigned RESOLVE = DS_ST_RESOLVE;
 
   typedef struct packed {
@@ -52,7 +52,7 @@ module plm_hash_probe_v6_check
         hits_in[stage] = hits_q[stage];
       end
       for (int b = 0; b < V6_BANKS; b++) begin
-        if (stage == ds_v6_bank_issue(b) + 4) begin
+        if (stage == ds_v6_bank_issue(b) + BANK_STAGES) begin
           hits_in[stage].bank_hit[b] = bank_hit[b];
           hits_in[stage].bank_nh[b]  = bank_nh[b];
         end
