@@ -8,7 +8,7 @@ work=${1:?work folder}
 yosys=${YOSYS:-yosys}
 mkdir -p "$work"
 
-files="rtl/plm_pkg.sv rtl/plm_pipe_if.sv rtl/plm_mem_if.sv rtl/plm_stash_if.sv rtl/plm_ram.sv
+files="rtl/plm_pkg.sv rtl/plm_pipe_if.sv rtl/plm_mem_if.sv rtl/plm_stash_if.sv rtl/plm_keep_reg.sv rtl/plm_ram.sv
   rtl/plm_hash_bank.sv syn/plm_count_bank.sv"
 
 # Name, key bits, data bits, buckets, issue stage and prefix length of every
