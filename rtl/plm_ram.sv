@@ -153,8 +153,11 @@ module plm_ram
           else if (advance) request_en_q <= issue_en;
         end
 
+        // A group loads its request only when addressed. Loaded at every
+        // advance, the copies of all groups would be equal, and synthesis
+        // would merge them into one register that drives every macro.
         always_ff @(posedge clk) begin
-          if (advance) begin
+          if (advance && issue_en) begin
             request_write_q <= write;
             request_row_q   <= issue_local;
             request_addr_q  <= WORD_ADDR_W'(addr);
@@ -180,8 +183,9 @@ module plm_ram
         else if (advance) held_q <= access_en && !access_write;
       end
 
+      // Loaded only by this group's access, to keep the groups apart as above
       always_ff @(posedge clk) begin
-        if (advance) begin
+        if (access_en) begin
           held_row_q  <= access_row;
           held_addr_q <= access_addr;
         end
