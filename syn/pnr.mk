@@ -16,19 +16,18 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@echo "$*:"
 	@awk -f syn/pnr/check.awk $(PNR_UNIT_REPORTS)/6_pnr_check.rpt
 
-# Result RAM tiling
-PNR_WORK ?= $(CURDIR)/$(BUILD)/pnr
-PNR_DEPTH ?= 307200
-PNR_WIDTH ?= 60
-PNR_ARRAY_ROWS ?= 6
-PNR_LOGS = $(PNR_WORK)/logs/asap7/plm_pnr_ram/base
-PNR_REPORT = $(PNR_WORK)/reports/asap7/plm_pnr_ram/base/6_finish.rpt
+# Full-size RAMs of plm_ds alone, the result RAM by default and PL2 with
+# PNR_RAM=pl2. The depths and the floorplan are set in syn/pnr/config.mk.
+PNR_RAM ?= result
+PNR_WORK ?= $(CURDIR)/$(BUILD)/pnr_ram_$(PNR_RAM)
+PNR_LOGS = $(PNR_WORK)/logs/asap7/plm_pnr_ram_$(PNR_RAM)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/plm_pnr_ram_$(PNR_RAM)/base
 
 .PHONY: pnr-ram
 pnr-ram:
 	@mkdir -p $(PNR_WORK)
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  PLM_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
-	  PNR_DEPTH=$(PNR_DEPTH) PNR_WIDTH=$(PNR_WIDTH) PNR_ARRAY_ROWS=$(PNR_ARRAY_ROWS) \
+	  PLM_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) PNR_RAM=$(PNR_RAM) \
 	  $(PNR_LOGS)/6_report.log
-	@awk -f syn/pnr/slack.awk $(PNR_REPORT)
+	@echo "$(PNR_RAM) RAM:"
+	@awk -f syn/pnr/check.awk $(PNR_REPORTS)/6_pnr_check.rpt
