@@ -150,7 +150,8 @@ module plm_ram
         logic [WORD_ADDR_W-1:0] request_addr_q;
         logic [      WIDTH-1:0] request_wdata_q;
 
-        // Request register of the group, placed with its macros
+        // Request register of the group, placed with its macros and loaded
+        // only when the group is addressed
         plm_keep_reg #(
             .WIDTH(1),
             .RESET(1'b1)
@@ -167,7 +168,7 @@ module plm_ram
         ) u_request (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (advance),
+            .en   (advance && issue_en),
             .d    ({write, issue_local, WORD_ADDR_W'(addr), wdata}),
             .q    ({request_write_q, request_row_q, request_addr_q, request_wdata_q})
         );
@@ -195,7 +196,7 @@ module plm_ram
       ) u_held (
           .clk  (clk),
           .rst_n(rst_n),
-          .en   (advance),
+          .en   (access_en),
           .d    ({access_row, access_addr}),
           .q    ({held_row_q, held_addr_q})
       );
