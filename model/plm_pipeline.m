@@ -7,24 +7,41 @@ const
   HOLDBACK_DEPTH: 2;
   MAX_STEPS: 3;
   MAX_FREES: 3;
-  LATENCY_READY_CYCLES: 17;
 
-  -- Read stages of plm_v4
+  -- Issue stages of plm_v4
   STAGE_SEGMENT: 1;
   STAGE_PL1: 3;
-  STAGE_BANK: 6;
-  STAGE_PL2: 7;
-  STAGE_STASH: 8;
-  STAGE_RESULT: 11;
-  STAGE_RESOLVE: 14;
-  STAGE_PUSH: 15;
+  STAGE_BANK: 7;
+  STAGE_PL2: 8;
+  STAGE_STASH: 9;
+  STAGE_RESULT: 13;
+  STAGE_RESOLVE: 17;
+  STAGE_PUSH: 18;
   SLOT_ACCEPT_PHASE: 3;
+
+  -- RAM latencies
+  LATENCY_SEGMENT: 2;
+  LATENCY_PL1: 3;
+  LATENCY_BANK: 2;
+  LATENCY_PL2: 3;
+  LATENCY_RESULT: 3;
+
+  -- Stages in which a read reaches the macros. A latency-3 RAM passes its
+  -- reads and slot writes through a request register, one advance late.
+  MACRO_STAGE_SEGMENT: STAGE_SEGMENT + LATENCY_SEGMENT - 2;
+  MACRO_STAGE_PL1: STAGE_PL1 + LATENCY_PL1 - 2;
+  MACRO_STAGE_BANK: STAGE_BANK + LATENCY_BANK - 2;
+  MACRO_STAGE_PL2: STAGE_PL2 + LATENCY_PL2 - 2;
+  MACRO_STAGE_RESULT: STAGE_RESULT + LATENCY_RESULT - 2;
+
+  -- Ready cycles from the acceptance cycle to the pop, both counted
+  LATENCY_READY_CYCLES: STAGE_PUSH + 2;
 
   -- Set to false to offer the completion, and record the fence, as soon as
   -- the last write is issued instead of after its slot has passed
-  COMPLETE_AFTER_LANDING: true;
+  COMPLETE_AFTER_SLOT: true;
   -- Set to false to tag freed blocks when the unlinking write is issued
-  FREE_AFTER_LANDING: true;
+  FREE_AFTER_SLOT: true;
 
 type
   pl1_t: scalarset(PL1_BLOCKS);
@@ -99,6 +116,15 @@ type
     result: result_t;
     word: word_t;
     publish: boolean;
+  end;
+
+  -- A write with the blocks its publish makes reachable
+  write_t: record
+    step: step_t;
+    parity: boolean;
+    pl1: pl1_t;
+    pl2: pl2_t;
+    result: result_t;
   end;
 
   ram_t: enum { RAM_PL1, RAM_PL2, RAM_RESULT };
@@ -187,13 +213,13 @@ var
   step_count: step_count_t;
   step_next: step_count_t;
   pending: boolean;
-  pending_step: step_t;
-  pending_parity: boolean;
-  pending_pl1: pl1_t;
-  pending_pl2: pl2_t;
-  pending_result: result_t;
+  pending_write: write_t;
   frees: array [free_index_t] of block_ref_t;
   free_count: free_count_t;
+
+  -- Slot write on its way to the macros of a latency-3 RAM
+  requested: boolean;
+  requested_write: write_t;
 
   -- Command fence and hold-back queue
   fence_reached: boolean;
@@ -456,8 +482,9 @@ begin
   engine_state := ENGINE_ALLOC;
 end;
 
--- Tracked lookup reads, one per stage. Answer codes grow with the prefix
--- length, so the resolver's longest match is the largest code seen.
+-- Tracked lookup reads, each in the stage where it reaches the macros.
+-- Answer codes grow with the prefix length, so the resolver's longest match
+-- is the largest code seen.
 
 procedure probe_candidate(code: answer_t);
 begin
@@ -478,8 +505,7 @@ end;
 procedure probe_read();
 var word: word_t;
 begin
-  switch probe_stage
-  case STAGE_SEGMENT:
+  if probe_stage = MACRO_STAGE_SEGMENT then
     probe_best := 0;
     if segment.valid then
       probe_candidate(answer_code(PREFIX_8, segment.nh));
@@ -487,8 +513,9 @@ begin
     if root.valid then
       probe_pl1 := root.pl1;
     endif;
+  endif;
 
-  case STAGE_PL1:
+  if probe_stage = MACRO_STAGE_PL1 then
     probe_hash := false;
     if !isundefined(probe_pl1) then
       assert readable(pl1_state[probe_pl1]) "PL1 node read after its block was reused";
@@ -503,8 +530,9 @@ begin
       endif;
     endif;
     undefine probe_pl1;
+  endif;
 
-  case STAGE_BANK:
+  if probe_stage = MACRO_STAGE_BANK then
     if probe_hash then
       probe_bank_word(bucket_shared);
       if probe_key = KEY_L then
@@ -513,8 +541,9 @@ begin
         probe_bank_word(bucket_x);
       endif;
     endif;
+  endif;
 
-  case STAGE_PL2:
+  if probe_stage = MACRO_STAGE_PL2 then
     if !isundefined(probe_child) then
       assert readable(pl2_state[probe_child]) "PL2 node read after its block was reused";
       word := pl2_ram[probe_child];
@@ -524,14 +553,16 @@ begin
       endif;
     endif;
     undefine probe_child;
+  endif;
 
-  case STAGE_STASH:
+  if probe_stage = STAGE_STASH then
     if probe_hash then
       probe_bank_word(stash);
     endif;
     undefine probe_hash;
+  endif;
 
-  case STAGE_RESULT:
+  if probe_stage = MACRO_STAGE_RESULT then
     if probe_trie != TRIE_NONE then
       assert readable(result_state[probe_trie_result]) "result bucket read after its block was reused";
       word := result_ram[probe_trie_result];
@@ -544,31 +575,19 @@ begin
     endif;
     undefine probe_trie;
     undefine probe_trie_result;
+  endif;
 
-  case STAGE_RESOLVE:
+  if probe_stage = STAGE_RESOLVE then
     assert probe_allowed[probe_best] "answer matches neither table around the command";
     undefine probe_best;
     undefine probe_allowed;
     undefine probe_key;
-
-  else
-  endswitch;
+  endif;
 end;
 
 -- Update writes
 
-function slot_phase(target: target_t): phase_t;
-begin
-  switch target
-  case TARGET_SEGMENT, TARGET_ROOT: return (STAGE_SEGMENT + 3) % 4;
-  case TARGET_PL1: return (STAGE_PL1 + 3) % 4;
-  case TARGET_PL2: return (STAGE_PL2 + 3) % 4;
-  case TARGET_RESULT: return (STAGE_RESULT + 3) % 4;
-  else return (STAGE_BANK + 3) % 4;
-  endswitch;
-end;
-
-function read_stage(target: target_t): stage_t;
+function issue_stage(target: target_t): stage_t;
 begin
   switch target
   case TARGET_SEGMENT, TARGET_ROOT: return STAGE_SEGMENT;
@@ -580,28 +599,56 @@ begin
   endswitch;
 end;
 
+function macro_stage(target: target_t): stage_t;
+begin
+  switch target
+  case TARGET_SEGMENT, TARGET_ROOT: return MACRO_STAGE_SEGMENT;
+  case TARGET_PL1: return MACRO_STAGE_PL1;
+  case TARGET_PL2: return MACRO_STAGE_PL2;
+  case TARGET_RESULT: return MACRO_STAGE_RESULT;
+  case TARGET_STASH: return STAGE_STASH;
+  else return MACRO_STAGE_BANK;
+  endswitch;
+end;
+
+function slot_phase(target: target_t): phase_t;
+begin
+  return (issue_stage(target) + 3) % 4;
+end;
+
 -- The stash is held in flops, so its write needs no slot
-function lands_now(target: target_t): boolean;
+function taken_now(target: target_t): boolean;
 begin
   return target = TARGET_STASH | slot_phase(target) = phase;
 end;
 
-procedure land_write();
-var step: step_t;
+function through_request(target: target_t): boolean;
 begin
-  step := pending_step;
-  if step.target != TARGET_STASH then
-    assert !(probe_in_pipe() & probe_stage = read_stage(step.target))
-      "lookup and update slot on one RAM in one cycle";
-  endif;
+  return macro_stage(target) != issue_stage(target);
+end;
 
+-- A slot write takes its place among the lookup reads of its RAM when the
+-- slot takes it, so a lookup sees the write from then on, even where it
+-- reaches the macros one advance later
+procedure take_write(write: write_t);
+begin
   -- A lookup in its acceptance cycle has read nothing yet
   if probe_in_pipe() & probe_stage > 0 then
     if isundefined(probe_seen) then
-      probe_seen := pending_parity;
+      probe_seen := write.parity;
     else
-      assert probe_seen = pending_parity "lookup saw writes of two commands";
+      assert probe_seen = write.parity "lookup saw writes of two commands";
     endif;
+  endif;
+end;
+
+procedure land_write(write: write_t);
+var step: step_t;
+begin
+  step := write.step;
+  if step.target != TARGET_STASH then
+    assert !(probe_in_pipe() & probe_stage = macro_stage(step.target))
+      "lookup and update slot on one RAM in one cycle";
   endif;
 
   switch step.target
@@ -624,23 +671,16 @@ begin
 
   -- New blocks become reachable with the publish write
   if step.publish then
-    if !isundefined(pending_pl1) then
-      pl1_state[pending_pl1] := BLOCK_LIVE;
+    if !isundefined(write.pl1) then
+      pl1_state[write.pl1] := BLOCK_LIVE;
     endif;
-    if !isundefined(pending_pl2) then
-      pl2_state[pending_pl2] := BLOCK_LIVE;
+    if !isundefined(write.pl2) then
+      pl2_state[write.pl2] := BLOCK_LIVE;
     endif;
-    if !isundefined(pending_result) then
-      result_state[pending_result] := BLOCK_LIVE;
+    if !isundefined(write.result) then
+      result_state[write.result] := BLOCK_LIVE;
     endif;
   endif;
-
-  pending := false;
-  undefine pending_step;
-  undefine pending_parity;
-  undefine pending_pl1;
-  undefine pending_pl2;
-  undefine pending_result;
 end;
 
 -- Commands, picked from what the table allows
@@ -1034,8 +1074,10 @@ var counted: boolean;
 begin
   counted := probe_in_pipe() & !accepted_now;
 
-  -- The plan reads the RAMs, so the write of the command before must land
-  if engine_state = ENGINE_ALLOC & !need_pl1 & !need_pl2 & !need_result & !pending then
+  -- The plan reads the RAMs, so the write of the command before must have
+  -- reached the macros
+  if engine_state = ENGINE_ALLOC & !need_pl1 & !need_pl2 & !need_result & !pending
+     & !requested then
     plan_writes();
     engine_state := ENGINE_FENCE;
   endif;
@@ -1055,17 +1097,18 @@ begin
   -- One visible write in flight at a time, in plan order
   if engine_state = ENGINE_WRITE & !pending & step_next < step_count then
     pending := true;
-    pending_step := steps[step_next];
-    pending_parity := write_parity;
+    undefine pending_write;
+    pending_write.step := steps[step_next];
+    pending_write.parity := write_parity;
     if steps[step_next].publish then
       if !isundefined(new_pl1) then
-        pending_pl1 := new_pl1;
+        pending_write.pl1 := new_pl1;
       endif;
       if !isundefined(new_pl2) then
-        pending_pl2 := new_pl2;
+        pending_write.pl2 := new_pl2;
       endif;
       if !isundefined(new_result) then
-        pending_result := new_result;
+        pending_write.result := new_result;
       endif;
     endif;
     undefine steps[step_next];
@@ -1073,7 +1116,7 @@ begin
   endif;
 
   if engine_state = ENGINE_WRITE & step_next = step_count
-     & (!pending | !FREE_AFTER_LANDING | free_count = 0) then
+     & (!pending | !FREE_AFTER_SLOT | free_count = 0) then
     for i: free_index_t do
       if i < free_count then
         set_block_state(frees[i], BLOCK_UNLINKED);
@@ -1095,7 +1138,7 @@ begin
     undefine frees[free_count];
   endif;
 
-  if engine_state = ENGINE_FREE & free_count = 0 & (!pending | !COMPLETE_AFTER_LANDING) then
+  if engine_state = ENGINE_FREE & free_count = 0 & (!pending | !COMPLETE_AFTER_SLOT) then
     engine_state := ENGINE_COMPLETE;
   endif;
 
@@ -1117,11 +1160,11 @@ end;
 
 ruleset ready: boolean; take: 0..2; go: boolean do
   -- A frozen cycle changes nothing but the output buffer, so freezes are
-  -- only tried while the engine is idle
+  -- only tried while the engine is idle and no write is on its way to a RAM
   rule "clock"
     (take = 0 | (advance & phase != SLOT_ACCEPT_PHASE & !probe_active))
     & (!go | advance)
-    & (ready | (engine_state = ENGINE_IDLE & !pending))
+    & (ready | (engine_state = ENGINE_IDLE & !pending & !requested))
   ==>
   begin
     if advance then
@@ -1147,9 +1190,24 @@ ruleset ready: boolean; take: 0..2; go: boolean do
         probe_trie := TRIE_NONE;
       endif;
 
+      -- The request register empties before the slot refills it
+      if requested then
+        land_write(requested_write);
+        requested := false;
+        undefine requested_write;
+      endif;
+
       if pending then
-        if lands_now(pending_step.target) then
-          land_write();
+        if taken_now(pending_write.step.target) then
+          take_write(pending_write);
+          if through_request(pending_write.step.target) then
+            requested := true;
+            requested_write := pending_write;
+          else
+            land_write(pending_write);
+          endif;
+          pending := false;
+          undefine pending_write;
         endif;
       endif;
 
@@ -1157,7 +1215,7 @@ ruleset ready: boolean; take: 0..2; go: boolean do
         engine_step(take != 0);
       endif;
 
-      -- Stage 15 goes into the output buffer, bubbles included
+      -- The push stage goes into the output buffer, bubbles included
       assert buffer_count < 2 "output buffer overflow";
       if probe_in_pipe() then
         if probe_stage = STAGE_PUSH then
@@ -1238,11 +1296,9 @@ begin
   write_parity := false;
   clear_command();
   pending := false;
-  undefine pending_step;
-  undefine pending_parity;
-  undefine pending_pl1;
-  undefine pending_pl2;
-  undefine pending_result;
+  undefine pending_write;
+  requested := false;
+  undefine requested_write;
 
   fence_reached := true;
   undefine held;

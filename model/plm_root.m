@@ -244,8 +244,9 @@ begin
   endfor;
 end;
 
--- Accept and root hash probe (stages 1 to 5) in one step. A lookup that
--- reads later sees nothing that one accepted at the read would not.
+-- Accept and root hash probe in one step. The probe reaches the root hash
+-- macros in stage 2 and holds the root entry in stage 6. A lookup that reads
+-- later sees nothing that one accepted at the read would not.
 ruleset i: flight_t; n: net_t do
   rule "lookup reads root entry"
     !flight[i].active
