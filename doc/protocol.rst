@@ -7,9 +7,9 @@ messages and events: commands, allocations, frees, completions, lookup
 accepts and retirements. The second model (model/plm_pipeline.m) steps the
 lookup pipeline of plm_v4 cycle by cycle with the update slot, the freeze and
 the update engine's writes for each command kind. These two were written
-from the Lookup pipeline, Update path, Command fence, Allocator and Sequence
-numbers sections of the architecture document and the Lookups while a
-command runs section of the interface document. The third model
+from the Lookup pipeline, RAM read pipeline, Update path, Command fence,
+Allocator and Sequence numbers sections of the architecture document and the
+Lookups while a command runs section of the interface document. The third model
 (model/plm_root.m) covers what plm_ds adds on top: the IPv6 root entries,
 the link slots and their counts, and the QL1 node that a root entry owns.
 All three are small enough to be checked exhaustively.
@@ -100,20 +100,65 @@ cover a long idle period. Deadlock detection is on.
 The model is cut to three blocks, a hold-back queue of two entries, command
 and completion queues of one entry and two lookups in flight. Counts run
 modulo 6, which keeps the lookups in flight below half the range exactly as
-17 lookups against 256 do in the design. All counts are stored relative to the
-retire count, which merges states that differ only by an offset.
+the at most 20 lookups in flight of plm_v4 (32 of plm_ds) do against 256.
+All counts are stored relative to the retire count, which merges states that
+differ only by an offset.
 
 Pipeline cycle by cycle
 -----------------------
 
 plm_pipeline.m has the slot phase counter, the registered advance, the
-two-entry output buffer and one tracked lookup that reads each RAM at its
-stage from the architecture document (segment and root 1, PL1 3, /29 bank 6,
-PL2 7, stash compare 8, result 11, resolve 14, push 15). An update write lands
-only in an advancing cycle whose phase is (s + 3) mod 4 for the read stage s
-of its RAM. Stash writes land in any advancing cycle because the stash is
-held in flops. The engine issues one visible write at a time and issues the
-next one after the previous has landed.
+two-entry output buffer and one tracked lookup that follows the plm_v4
+schedule of the Lookup pipeline and RAM read pipeline sections of the
+architecture document. The lookup issues its reads in the stages below. A
+read of a latency-2 RAM reaches the macros at the issue advance, and a read
+of a latency-3 RAM goes through the RAM's request register and reaches them
+one advance later. The lookup sees each word as it is at that moment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Issued in stage
+     - Latency
+     - Reaches the macros in stage
+   * - segment and root
+     - 1
+     - 2
+     - 1
+   * - PL1
+     - 3
+     - 3
+     - 4
+   * - /29 bank buckets
+     - 7
+     - 2
+     - 7
+   * - PL2
+     - 8
+     - 3
+     - 9
+   * - /29 stash compare
+     - 9
+     - flops
+     - 9
+   * - result
+     - 13
+     - 3
+     - 14
+
+The lookup resolves in stage 17 and is pushed into the output buffer in
+stage 18.
+
+An update write to a RAM whose reads are issued in stage s is taken by the
+slot only in an advancing cycle whose phase is (s + 3) mod 4, which is the
+cycle in which the update bubble sits in stage s. A latency-2 RAM writes the
+word at that advance. A latency-3 RAM takes the write into its request
+register and writes it at the next advance, so the write keeps its place
+between the lookup reads before and after the bubble. Stash writes land in
+any advancing cycle because the stash is held in flops. The engine's port
+register holds one visible write at a time, and the engine issues the next
+one as soon as the slot has taken the previous one.
 
 The table is made of two keys that share their first 28 bits and the
 prefixes on their path:
@@ -168,9 +213,11 @@ writes in the order of the write-order table:
 
 A cuckoo move writes the moved entry into its sub-table 1 bucket and then
 overwrites the shared bucket with the new entry. Blocks freed by a publish go
-to hold-back after the publish has landed, and the completion is offered after
-the last write has landed. The fence count is recorded when the completion is
-offered, and software takes it in the same cycle.
+to hold-back in the advance in which the slot takes the publish, and the
+completion is offered in the advance in which the slot takes the last write,
+as plm_update_access reports a write done. For a latency-3 RAM that is one
+advance before the write reaches the macros. The fence count is recorded when
+the completion is offered, and software takes it in the same cycle.
 
 Only one lookup is tracked at a time, and it may be accepted in any
 advancing cycle outside the update slot. Other lookups matter only through
@@ -194,33 +241,38 @@ The checks are:
        last completion taken before the accept to the command in flight
    * - one command per lookup
      - a lookup that has read something and then sees a write of one command
-       never sees a write of another
+       never sees a write of another. A lookup sees a write from the advance
+       in which the slot takes it, because from then on the write is ahead of
+       every read that the lookup has yet to make of that RAM
    * - no read after reuse
      - every node and bucket read finds a live, unlinked or held block, never
        a free or newly allocated one
    * - schedule
-     - a landing write never meets the tracked lookup at the read stage of
-       its RAM
+     - a write never reaches the macros of a RAM in the same cycle as a read
+       of the tracked lookup
    * - output buffer
      - no push into a full buffer, no pop from an empty one, occupancy is
        2 minus the next advance
    * - latency
-     - the tracked lookup leaves after exactly 17 advancing cycles counted from
-       its accept cycle
+     - the tracked lookup leaves the output buffer exactly 19 ready cycles
+       after its acceptance cycle (the model counts 20, the acceptance cycle
+       included)
 
 Lost, duplicated and reordered responses are not checked here, because the
 model keeps the pipeline as a shift register and the buffer as a count with
 the position of the tracked lookup. Freezes are tried only while the engine is
-idle. A frozen cycle changes nothing but the buffer and the ready count, so
-this loses no table behaviour and still puts freezes at every stage of the
-tracked lookup. Two constants switch the model to a completion, or a free
-request, made as soon as the last write is issued rather than after it lands.
+idle and no write waits in a request register. A frozen cycle changes nothing
+but the buffer and the ready count, so this loses no table behaviour and
+still puts freezes at every stage of the tracked lookup. Two constants
+(``COMPLETE_AFTER_SLOT`` and ``FREE_AFTER_SLOT``) switch the model to a
+completion, or a free request, made as soon as the last write is issued
+rather than after the slot has taken it.
 
 What the first two models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Banks /25 to /28 (stage 10), which repeat the gating of the /29 bank one
-  trie level lower.
+- Banks /25 to /28 (issued in stage 12, stash compare in 14), which repeat
+  the gating of the /29 bank one trie level lower.
 - Expansion runs over more than one segment entry. Each entry is its own
   publish write, so one entry shows the ordering.
 - Short modify, /24 modify and a modify of the second /29.
@@ -228,8 +280,9 @@ What the first two models leave out
   commands model covers both.
 - Buddy classes, splitting and merging. Both models have one block size.
 - Reset and the initialization sweep.
-- The engine's own reads through the slot ports. The engine plans from the
-  RAM contents, after its previous write has landed.
+- The engine's own reads through the slot ports, and with them the return
+  of a latency-3 read three advances after its slot. The engine plans from
+  the RAM contents once its previous write has reached the macros.
 
 Root entries and link slots
 ---------------------------
@@ -318,12 +371,14 @@ are folded into the write before them. The first write of a command waits
 for the command fence, which every completion records, refused commands
 included.
 
-A lookup takes three steps. It reads the root entry (stages 2 to 5, merged
-with the accept), reads the QL1 node (stage 6), and probes the link banks
-for the lengths it found in the root entry (stage 7), after which it has no
-read left and retires. Any number of command steps may fall between these
-steps, which is more than the slot schedule allows, so the model covers
-every placement of the update slots. The deeper QL levels, the IPv6 banks
+A lookup takes three steps. It reads the root entry (the root hash probe of
+stages 2 to 6, merged with the accept), reads the QL1 node (issued in stage
+6), and probes the link banks for the lengths it found in the root entry
+(issued in stage 7), after which it has no read left and retires. The root
+hash, QL1 and the link banks have latency 2, so each of these reads reaches
+the macros in its issue stage. Any number of command steps may fall between
+these steps, which is more than the slot schedule allows, so the model
+covers every placement of the update slots. The deeper QL levels, the IPv6 banks
 and the result read are folded into the QL1 read. Copy-on-write and
 hold-back protect them as they protect PL2 and the result RAM in the other
 two models.
@@ -374,10 +429,11 @@ What the root model leaves out
 - Cuckoo moves, stashes and bucket choice in the root hash and the link
   banks. A bank entry is one write, and a full bank is an outcome chosen
   when the command is taken.
-- Slot phases and the engine's port register. A write lands in the step
-  that issues it. The pipeline model shows for plm_v4 why the completion
-  and the free request must wait for the slot of the last write, and this
-  model takes the same rule for the root unit.
+- Slot phases, the engine's port register and the request registers of the
+  latency-3 RAMs (QL2 to QL4 and the result RAM, inside the folded reads).
+  A write lands in the step that issues it. The pipeline model shows for
+  plm_v4 why the completion and the free request must wait for the slot of
+  the last write, and this model takes the same rule for the root unit.
 - A second /32. Its root entry and QL1 node meet the first only in the
   allocator, and one /32 that releases its node and creates it again
   already reuses the block. A run with two /32s, two QL1 blocks and one
@@ -391,12 +447,9 @@ What the root model leaves out
 Results
 -------
 
-All three models were run with the make recipe and explored their whole
-state space without an error. The first two give the same state and rule
-counts as in their earlier run. The check times below are from a run on 3
-threads (``MODEL_THREADS=3``) on a machine shared with other jobs. The
-earlier run of the first two on 8 threads took 31 s and 58 s, and the whole
-recipe about two minutes. On the shared machine the recipe took 26 minutes,
+All three models were run with ``make model MODEL_THREADS=3`` and explored
+their whole state space without an error. The check times are from a
+machine shared with other jobs, where the whole recipe took 21 minutes,
 compiles included.
 
 .. list-table::
@@ -409,15 +462,19 @@ compiles included.
    * - plm_commands
      - 1,768,216
      - 8,053,424
-     - 218 s
+     - 114 s
    * - plm_pipeline
-     - 13,399,786
-     - 34,015,724
-     - 862 s
+     - 17,616,296
+     - 44,898,908
+     - 734 s
    * - plm_root
      - 1,695,372
      - 6,083,461
-     - 279 s
+     - 305 s
+
+The pipeline model on the schedule before the RAM read pipeline had
+13,399,786 states. The longer pipeline and the write that waits in a request
+register add 31 percent, with the same bounds.
 
 To make sure the checks can fail, each model was also run with one rule
 broken. Every one of these runs stopped with the error shown.
@@ -500,7 +557,7 @@ assume them:
 - The fence count is recorded for every completion, refused commands
   included. This only delays the next command.
 - The engine has at most one visible write outstanding, and plans a command
-  only after the write of the command before has landed.
+  only after the write of the command before has reached the macros.
 - A released or immediately freed block refills the delete reserve of its
   class before it goes to the free list.
 
@@ -553,9 +610,10 @@ takes its last visible write has passed, and the fence count is recorded then.
 **Free request before the unlinking write lands.** With the free request made
 when the engine registers the unlinking write, a lookup accepted in that cycle
 is not counted by the hold-back entry. It reads the old root pointer at
-stage 1 and then reads the node at stage 3 after the block was released. The
-rule in Allocator must read: the free request of a block unlinked by a publish
-is made only after the update slot that takes the publish write has passed.
+stage 1, and its PL1 read reaches the node at stage 4, after the block was
+released. The rule in Allocator must read: the free request of a block
+unlinked by a publish is made only after the update slot that takes the
+publish write has passed.
 
 .. list-table::
    :header-rows: 1
@@ -571,12 +629,25 @@ is made only after the update slot that takes the publish write has passed.
      - a lookup reads the PL1 node after its release and returns a wrong
        answer
 
+**Request registers of the latency-3 RAMs.** PL1, PL2 and the result RAM
+take a slot write into their request register and write it one advance
+later. The model offers the completion, and hands the blocks unlinked by a
+publish to hold-back, in the advance in which the slot takes the write, and
+it finds no error. A lookup accepted in that advance reaches the RAM's issue
+stage after the slot, and its read follows the write through the same
+request register, so it sees the new word. A lookup already past the issue
+stage reads the old word, because its read is ahead of the write in the
+request register, and it was accepted earlier, so the fence and the
+hold-back entry count it. The rules of Command fence and
+Allocator therefore need no extra advance for the latency-3 RAMs.
+
 **The bank entry and the hash bit may be written in either order.** The
 pipeline model also passes with the bank entry written after the publish on a
-/29 insert with the hash bit clear (13,438,624 states), and with the entry
-removed before the publish on the delete of the last /29. The hash bit only
-enables a probe and a bank entry is an exact match, so a lookup that sees one
-write without the other answers from the table before or after the command.
+/29 insert with the hash bit clear (17,692,468 states), and with the entry
+removed before the publish on the delete of the last /29 (17,501,276
+states). The hash bit only enables a probe and a bank entry is an exact
+match, so a lookup that sees one write without the other answers from the
+table before or after the command.
 The order in the write-order table is kept, but it is not needed for
 correctness. What must be ordered is the fill of a new block before its
 publish and the two writes of a cuckoo move.
