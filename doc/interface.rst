@@ -158,9 +158,9 @@ accepted in every four cycles.
 
 Latency is counted in cycles in which ``resp_ready`` was high or
 ``resp_valid`` was low. For a request accepted in cycle a whose response is
-transferred in cycle r, the number of such cycles in a to r inclusive is 17
+transferred in cycle r, the number of such cycles in a to r inclusive is 20
 for every request, table and pattern of ``resp_ready``. With ``resp_ready``
-held high, r = a + 16, so the latency is 16 cycles.
+held high, r = a + 19, so the latency is 19 cycles.
 
 Commands
 --------
@@ -248,6 +248,16 @@ request was accepted, and k + 1 is at most the number of commands accepted
 before the response was transferred. A lookup never sees a mix of two
 commands, or part of one.
 
+A lookup held in the pipeline by a refused response follows the same rule.
+A refusal freezes the update side together with the lookups, and the table
+changes only in advancing cycles, so no write of a command lands while a
+lookup is frozen. A frozen lookup keeps the words it has already read and
+answers from the table as it stood when its reads were issued. If the write
+that makes command k + 1 visible reaches a word after the lookup has read
+it, the lookup answers from T_k, and if the write came first, from T_(k+1).
+A freeze of any length only delays the response. It never mixes the two
+tables.
+
 Occupancy
 ---------
 
@@ -292,7 +302,7 @@ described above, with these differences.
   of a prefix longer than /64 whose /32 already holds four other such
   lengths returns link full (5) and changes nothing. A length stops counting
   against its /32 when its last prefix there is deleted.
-- Latency is 28 counted cycles (27 with ``resp_ready`` held high) for both
+- Latency is 29 counted cycles (28 with ``resp_ready`` held high) for both
   families.
 - The initialization sweep takes 131,072 advancing cycles plus at most four.
 - The occupancy ports cover every bank and node RAM, as listed below.
