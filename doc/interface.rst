@@ -302,7 +302,7 @@ described above, with these differences.
   of a prefix longer than /64 whose /32 already holds four other such
   lengths returns link full (5) and changes nothing. A length stops counting
   against its /32 when its last prefix there is deleted.
-- Latency is 29 counted cycles (28 with ``resp_ready`` held high) for both
+- Latency is 32 counted cycles (31 with ``resp_ready`` held high) for both
   families.
 - The initialization sweep takes 131,072 advancing cycles plus at most four.
 - The occupancy ports cover every bank and node RAM, as listed below.

@@ -798,7 +798,8 @@ task automatic test_ds_latency();
       if (board.latency_min != board.latency_max) board.error(cycle, "latency not fixed");
       if (held != 0 && (board.cycles_min != 64'(DS_LATENCY_READY_CYCLES - 1) ||
                    board.cycles_max != 64'(DS_LATENCY_READY_CYCLES - 1)))
-        board.error(cycle, "latency with resp_ready high is not 27 cycles");
+        board.error(cycle, $sformatf(
+                    "latency with resp_ready high is not %0d cycles", DS_LATENCY_READY_CYCLES - 1));
     end
   end
 endtask

@@ -9,7 +9,7 @@ module plm_ds_tb_top;
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
   localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned DS_LATENCY_READY_CYCLES = 28;
+  localparam int unsigned DS_LATENCY_READY_CYCLES = 32;
   localparam longint SWEEP_ADVANCES = 131072;
   localparam longint SWEEP_SLACK = 64;
   localparam longint COMMAND_TIMEOUT = 2_000_000;
@@ -396,6 +396,7 @@ module plm_ds_tb_top;
   `include "plm_ds_tb_steps.svh"
   `include "plm_ds_tb_tests.svh"
   `include "plm_ds_tb_axi_tests.svh"
+  `include "plm_ds_tb_freeze_tests.svh"
 
   initial begin
     board = new();
@@ -416,7 +417,8 @@ module plm_ds_tb_top;
     case (test_name)
 `ifdef PLM_DS_CORE
       "v6_same_path", "v6_link_keep", "v6_link_full", "v6_ql1_worst", "v6_merge_budget",
-          "v6_mixed", "v6_root_full", "ds_latency", "ds_full_rate", "ds_load":
+          "v6_mixed", "v6_root_full", "ds_latency", "ds_full_rate", "ds_load", "ds_freeze_sweep",
+          "ds_publish_freeze":
       ;
 `else
       "ds_axi", "ds_reset", "ds_axi_random":
@@ -438,6 +440,8 @@ module plm_ds_tb_top;
     if (test_name == "ds_latency") test_ds_latency();
     if (test_name == "ds_full_rate") test_ds_full_rate();
     if (test_name == "ds_load") test_ds_load();
+    if (test_name == "ds_freeze_sweep") test_ds_freeze_sweep();
+    if (test_name == "ds_publish_freeze") test_ds_publish_freeze();
 `else
     if (test_name == "ds_axi") test_ds_axi_registers();
     if (test_name == "ds_axi") test_ds_axi_transfers();

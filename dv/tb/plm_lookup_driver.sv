@@ -28,6 +28,12 @@ module plm_lookup_driver
   bit                      sink_waits;
   int unsigned             sink_delay;
 
+  // A planned resp_ready pattern, one value per cycle, overrides both. With
+  // plan_armed set it starts at the next lookup handshake, so its first value
+  // is resp_ready in the cycle after the acceptance.
+  bit                      ready_plan    [$];
+  bit                      plan_armed;
+
   initial begin
     req_valid = 0;
     req_key = '0;
@@ -39,6 +45,7 @@ module plm_lookup_driver
     next_tag = '0;
     sink_waits = 0;
     sink_delay = 0;
+    plan_armed = 0;
   end
 
   function automatic void send(bit [KEY_W-1:0] key, bit family);
@@ -48,6 +55,14 @@ module plm_lookup_driver
     request.tag = next_tag;
     next_tag++;
     pending.push_back(request);
+  endfunction
+
+  function automatic void plan_ready(bit value, int unsigned cycles);
+    repeat (cycles) ready_plan.push_back(value);
+  endfunction
+
+  function automatic bit plan_running();
+    return plan_armed || ready_plan.size() > 0;
   endfunction
 
   function automatic int unsigned queued();
@@ -76,7 +91,11 @@ module plm_lookup_driver
       req_tag <= TAG_W'($urandom);
     end
 
-    if (!sink_waits) begin
+    if (plan_armed && req_valid && req_ready) plan_armed = 0;
+
+    if (!plan_armed && ready_plan.size() > 0) begin
+      resp_ready <= ready_plan.pop_front();
+    end else if (!sink_waits) begin
       resp_ready <= $urandom_range(99) < ready_percent;
     end else if (resp_valid && resp_ready) begin
       resp_ready <= 0;

@@ -3,8 +3,8 @@ package plm_tb_pkg;
   import plm_pkg::*;
   import plm_ref_pkg::*;
 
-  localparam int unsigned LATENCY_READY_CYCLES = 17;
-  localparam int unsigned LATENCY_CYCLES = 16;
+  localparam int unsigned LATENCY_READY_CYCLES = 20;
+  localparam int unsigned LATENCY_CYCLES = 19;
   localparam int unsigned MAX_PRINTED_ERRORS = 30;
 
   typedef struct {
@@ -57,6 +57,11 @@ package plm_tb_pkg;
     int unsigned  bank_checks;
     real          last_slots;
 
+    // Responses of lookups in flight while a command completed, and those
+    // of them that were also frozen by a refused response
+    int unsigned  spanning_responses;
+    int unsigned  frozen_spanning_responses;
+
     // Answers of every response, in order, while record_answers is set
     bit           record_answers;
     cand_t        answers                  [        $];
@@ -85,7 +90,7 @@ package plm_tb_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_on UNDRIVEN */
 
-    // Counted latency of every response (28 in the dual-stack core)
+    // Counted latency of every response (32 in the dual-stack core)
     int unsigned  latency_ready_cycles;
 
     // Slots per IPv6 command of the dual-stack core, by prefix length
@@ -121,6 +126,8 @@ package plm_tb_pkg;
       cycles_max = 0;
       foreach (status_count[i]) status_count[i] = 0;
       bank_checks = 0;
+      spanning_responses = 0;
+      frozen_spanning_responses = 0;
       answers.delete();
       foreach (slot_commands[len]) begin
         slot_commands[len] = 0;
@@ -201,6 +208,10 @@ package plm_tb_pkg;
       if (record_answers) answers.push_back(observed);
       last_version = accepted_commands - ((last_command_cycle == cycle) ? 1 : 0);
       if (last_version < lookup.first_version) last_version = lookup.first_version;
+      if (completions > lookup.first_version) begin
+        spanning_responses++;
+        if (cycles >= longint'(latency_ready_cycles)) frozen_spanning_responses++;
+      end
       if (!model.allowed_key(
               lookup.key, lookup.family, lookup.first_version, last_version, observed, expected
           )) begin

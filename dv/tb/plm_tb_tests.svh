@@ -288,7 +288,7 @@ task automatic test_latency();
   $display("MEASURE latency with resp_ready high: min %0d max %0d cycles over %0d responses",
            board.cycles_min, board.cycles_max, board.responses);
   if (board.cycles_min != board.cycles_max || board.cycles_max != 64'(LATENCY_CYCLES))
-    board.error(cycle, "latency with resp_ready high is not 16 cycles");
+    board.error(cycle, $sformatf("latency with resp_ready high is not %0d cycles", LATENCY_CYCLES));
 endtask
 
 // Accepted lookups per cycle at full input rate while updates run

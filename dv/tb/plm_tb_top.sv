@@ -342,6 +342,7 @@ module plm_tb_top;
   `include "plm_tb_tests.svh"
   `include "plm_tb_update_tests.svh"
   `include "plm_tb_fill_tests.svh"
+  `include "plm_tb_freeze_tests.svh"
 
   initial begin
     board = new();
@@ -363,7 +364,7 @@ module plm_tb_top;
       "case", "reset", "reset_random", "random", "latency", "throughput", "slots", "stash",
           "nospace", "churn", "load", "completion_phases", "reuse_phases", "slot_table",
           "updates_full_rate", "drain_empty", "bank_fill", "sink_waits", "traffic_independence",
-          "merge_budget":
+          "merge_budget", "freeze_sweep", "publish_freeze":
       ;
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
@@ -390,6 +391,8 @@ module plm_tb_top;
     if (test_name == "sink_waits") test_sink_waits();
     if (test_name == "traffic_independence") test_traffic_independence();
     if (test_name == "merge_budget") test_merge_budget();
+    if (test_name == "freeze_sweep") test_freeze_sweep();
+    if (test_name == "publish_freeze") test_publish_freeze();
 
     source = SOURCE_NONE;
     wait_commands();
