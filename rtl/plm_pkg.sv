@@ -542,6 +542,22 @@ package plm_pkg;
   localparam logic [RAM_CODE_W-1:0] RAM_QL2 = 4'd6;
   localparam logic [RAM_CODE_W-1:0] RAM_QL3 = 4'd7;
   localparam logic [RAM_CODE_W-1:0] RAM_QL4 = 4'd8;
+  // Latency of a node or result RAM, which is also how many advances after
+  // its slot a slot read returns
+  function automatic int unsigned ram_code_latency(logic [RAM_CODE_W-1:0] code);
+    case (code)
+      RAM_PL1: return LAT_PL1;
+      RAM_PL2: return LAT_PL2;
+      RAM_RESULT: return LAT_RESULT;
+      RAM_PL3: return LAT_PL3;
+      RAM_PL4: return LAT_PL4;
+      RAM_QL1: return LAT_QL1;
+      RAM_QL2: return LAT_QL2;
+      RAM_QL3: return LAT_QL3;
+      default: return LAT_QL4;
+    endcase
+  endfunction
+
   localparam int unsigned V4_POOLS = 3;
   localparam int unsigned DS_POOLS = 9;
 

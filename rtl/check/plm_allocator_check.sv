@@ -142,12 +142,18 @@ module plm_allocator_check
   assert property (SEQ_W'(accept_count - retire_count) <= SEQ_W'(MAX_IN_FLIGHT));
 
   for (genvar p = 0; p < POOLS; p++) begin : g_port
+    localparam int unsigned LATENCY = ram_code_latency(RAM_CODE_W'(p));
+
+    logic [LATENCY-1:0] read_wait_q;
     logic read_wait;
 
+    // A slot read returns as many advances later as its RAM's latency
     always_ff @(posedge clk) begin
-      if (!rst_n) read_wait <= 1'b0;
-      else if (advance) read_wait <= port_slot[p] && port_req[p] && !port_write[p];
+      if (!rst_n) read_wait_q <= '0;
+      else if (advance) read_wait_q <= LATENCY'({read_wait_q, port_slot[p] && port_req[p] && !port_write[p]});
     end
+
+    assign read_wait = read_wait_q[LATENCY-1];
 
     a_req_held :
     assert property (port_req[p] && !(port_slot[p] && advance) |=> port_req[p] && $stable(
