@@ -482,7 +482,7 @@ module plm_allocator_pool
     ) u_state_ram (
         .clk  (clk),
         .rst_n  (rst_n),
-        .advance(advance),
+        .advance_next(1'b0),
         .en   (state_en),
         .write(state_write),
         .addr (state_addr),

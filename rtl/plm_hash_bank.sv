@@ -125,7 +125,7 @@ module plm_hash_bank
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
-        .advance(pipe.advance),
+        .advance_next(pipe.output_ready),
         .en     (ram_en[sub]),
         .write  (ram_write[sub]),
         .addr   (ram_addr[sub]),

@@ -11,6 +11,9 @@ module plm_pipe_copy (
           plm_pipe_if.copy       pipe
 );
 
+  // RAMs keep their own advance copies per row group, loaded from the term
+  assign pipe.output_ready = output_ready;
+
   plm_keep_reg #(
       .WIDTH(1),
       .RESET(1'b1)

@@ -24,9 +24,9 @@ interface plm_pipe_if;
       input init_busy
   );
 
-  modport copy(output advance, output phase, output init_busy);
+  modport copy(output output_ready, output advance, output phase, output init_busy);
 
-  modport stage(input advance, input phase, input init_busy);
+  modport stage(input output_ready, input advance, input phase, input init_busy);
 
   modport resolver(input advance, output retire_count);
 

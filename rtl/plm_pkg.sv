@@ -427,7 +427,7 @@ package plm_pkg;
 `ifdef PLM_RAM_GROUP_ROWS
   localparam int unsigned RAM_GROUP_ROWS = `PLM_RAM_GROUP_ROWS;
 `else
-  localparam int unsigned RAM_GROUP_ROWS = 16;
+  localparam int unsigned RAM_GROUP_ROWS = 8;
 `endif
 
   function automatic int unsigned ram_rows(int unsigned depth);

@@ -3,7 +3,9 @@
 // defined; the rows are split into groups of at most RAM_GROUP_ROWS, each with
 // its own output register, and at latency 3 with its own request register.
 // At latency 2 and 3 the word of a read sits in the output registers for the
-// whole stage LATENCY advances after the issue. In a cycle without advance
+// whole stage LATENCY advances after the issue. Each group keeps its own copy
+// of the advance, loaded from the output-ready term (advance_next) like every
+// unit's copy, so no advance register drives more than one group. In a cycle without advance
 // the macros read the held address again, so the output registers load only at
 // an advance and no second copy of the word is needed. Latency 1 keeps the
 // word in a hold register from the cycle after the read until the next read.
@@ -18,7 +20,7 @@ module plm_ram
 ) (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic              advance,
+    input  logic              advance_next,
     input  logic              en,
     input  logic              write,
     input  logic [ADDR_W-1:0] addr,
@@ -49,7 +51,7 @@ module plm_ram
   if (LATENCY == 1) begin : g_direct
     // A latency-1 RAM neither freezes nor resets
     logic unused_control;
-    assign unused_control = ^{rst_n, advance};
+    assign unused_control = ^{rst_n, advance_next};
 
     if (TILED) begin : g_macros
       logic [                ROWS-1:0][COLS*RAM_MACRO_WIDTH-1:0] macro_out;
@@ -106,6 +108,10 @@ module plm_ram
     logic [ROW_W-1:0] issue_row;
     logic [GROUPS-1:0][WIDTH-1:0] group_out_q;
     logic [GROUPS-1:0] group_hit_q;
+    // Every group's advance copy, side by side for the checker
+    // verilator lint_off UNUSEDSIGNAL
+    logic [GROUPS-1:0] group_advance;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign issue_row = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
 
@@ -129,9 +135,25 @@ module plm_ram
       logic [WORD_ADDR_W-1:0] port_addr;
       logic [      WIDTH-1:0] word;
 
+      // Advance copy of this group
+      logic                   advance;
+
+      plm_keep_reg #(
+          .WIDTH(1),
+          .RESET(1'b1)
+      ) u_advance (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (1'b1),
+          .d    (advance_next),
+          .q    (advance)
+      );
+
+      assign group_advance[g] = advance;
+
       // Issue-side view of this group
-      logic                   issue_en;
-      logic [    LOCAL_W-1:0] issue_local;
+      logic               issue_en;
+      logic [LOCAL_W-1:0] issue_local;
 
       if (GROUPS > 1) begin : g_split
         assign issue_en = en && (issue_row >> LOCAL_W) == ROW_W'(g);

@@ -66,7 +66,7 @@ module plm_segment
   ) u_prefix_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (prefix_en),
       .write(prefix_write),
       .addr (prefix_addr),
@@ -86,7 +86,7 @@ module plm_segment
   ) u_root_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (root_en),
       .write(root_write),
       .addr (root_addr),

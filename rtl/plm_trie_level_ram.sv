@@ -61,7 +61,7 @@ module plm_trie_level_ram
   ) u_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (en),
       .write(slot && port.write),
       .addr (addr),

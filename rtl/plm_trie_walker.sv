@@ -386,7 +386,7 @@ module plm_trie_walker
   ) u_result_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (result_en),
       .write(result_slot && result_port.write),
       .addr (result_addr),

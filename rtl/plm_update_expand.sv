@@ -346,7 +346,7 @@ module plm_update_expand
   ) u_len_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (len_en && pipe.advance),
       .write(len_write),
       .addr (len_addr),
@@ -411,7 +411,7 @@ module plm_update_expand
     ) u_ram (
         .clk  (clk),
         .rst_n  (rst_n),
-        .advance(pipe.advance),
+        .advance_next(pipe.output_ready),
         .en   (en && pipe.advance),
         .write(write),
         .addr (addr),

@@ -253,7 +253,7 @@ module plm_update_root
   ) u_count_ram (
       .clk  (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en   (count_en_q),
       .write(count_write_q),
       .addr (count_addr_q),

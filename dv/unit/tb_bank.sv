@@ -84,6 +84,7 @@ module tb_bank;
 
   // Front end: slot phases, lookups and their bank hashes
   logic advance_q;
+  logic advance_next_q;
   logic [1:0] phase_q;
   logic init_busy_q;
   lookup_t stage1_q;
@@ -92,6 +93,7 @@ module tb_bank;
   bit lookups_on = 1'b0;
 
   assign pipe.advance = advance_q;
+  assign pipe.output_ready = advance_next_q;
   assign pipe.phase = phase_q;
   assign pipe.init_busy = init_busy_q;
   assign pipe.accept_count = '0;
@@ -217,13 +219,16 @@ module tb_bank;
   always @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
+      advance_next_q <= 1'b0;
       phase_q <= '0;
       init_busy_q <= 1'b1;
       stage1_q <= '0;
       hashes2_q <= '0;
       for (int s = 1; s <= DEPTH; s++) stage_id[s] <= -1;
     end else begin
-      advance_q   <= $urandom_range(99) < advance_pct;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance_q   <= advance_next_q;
+      advance_next_q <= $urandom_range(99) < advance_pct;
       init_busy_q <= sweep_busy;
       if (advance_q) begin
         phase_q <= phase_q + 1'b1;

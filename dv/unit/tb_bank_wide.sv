@@ -81,12 +81,14 @@ module tb_bank_wide;
 
   // Pipeline control
   logic advance_q;
+  logic advance_next_q;
   logic [1:0] phase_q;
   logic init_busy_q;
   longint cycles = 0;
   longint sweep_advances = 0;
 
   assign pipe.advance = advance_q;
+  assign pipe.output_ready = advance_next_q;
   assign pipe.phase = phase_q;
   assign pipe.init_busy = init_busy_q;
   assign pipe.accept_count = '0;
@@ -96,10 +98,13 @@ module tb_bank_wide;
     cycles++;
     if (!rst_n) begin
       advance_q   <= 1'b0;
+      advance_next_q <= 1'b0;
       phase_q     <= '0;
       init_busy_q <= 1'b1;
     end else begin
-      advance_q   <= $urandom_range(99) < advance_pct;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance_q   <= advance_next_q;
+      advance_next_q <= $urandom_range(99) < advance_pct;
       init_busy_q <= sweep_busy;
       if (advance_q) phase_q <= phase_q + 1'b1;
       if (advance_q && sweep_busy) sweep_advances++;

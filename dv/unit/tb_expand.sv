@@ -75,6 +75,7 @@ module tb_expand
 
   // Front end
   logic advance_q;
+  logic advance_next_q;
   logic [1:0] phase_q;
   logic init_busy_q;
   lookup_t stage1_q;
@@ -82,6 +83,7 @@ module tb_expand
   bit lookups_on = 1'b0;
 
   assign pipe.advance = advance_q;
+  assign pipe.output_ready = advance_next_q;
   assign pipe.phase = phase_q;
   assign pipe.init_busy = init_busy_q;
   assign pipe.accept_count = '0;
@@ -147,12 +149,15 @@ module tb_expand
   always @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
+      advance_next_q <= 1'b0;
       phase_q <= '0;
       init_busy_q <= 1'b1;
       stage1_q <= '0;
       for (int s = 1; s <= DEPTH; s++) stage_id[s] <= -1;
     end else begin
-      advance_q   <= $urandom_range(99) < advance_pct;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance_q   <= advance_next_q;
+      advance_next_q <= $urandom_range(99) < advance_pct;
       init_busy_q <= sweep_busy;
       if (advance_q) begin
         phase_q <= phase_q + 1'b1;

@@ -152,11 +152,13 @@ module tb_part2;
   plm_mem_if #(.ADDR_W(SEG_ADDR_W), .DATA_W(SEG_ROOT_W)) root_mem ();
 
   logic             advance = 1'b0;
+  logic             advance_next = 1'b0;
   logic [1:0]       phase = '0;
   logic             init_busy = 1'b1;
   record_t          record[1:LAST];
 
   assign pipe.advance      = advance;
+  assign pipe.output_ready = advance_next;
   assign pipe.phase        = phase;
   assign pipe.init_busy    = init_busy;
   assign pipe.accept_count = '0;
@@ -601,10 +603,13 @@ module tb_part2;
   always @(posedge clk) begin
     if (!rst_n) begin
       advance <= 1'b0;
+      advance_next <= 1'b0;
       phase <= '0;
       for (int s = 1; s <= int'(LAST); s++) record[s] <= bubble();
     end else begin
-      advance <= $urandom_range(99) < advance_percent;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance <= advance_next;
+      advance_next <= $urandom_range(99) < advance_percent;
       if (advance) begin
         phase <= phase + 2'd1;
         for (int s = 2; s <= int'(LAST); s++) record[s] <= record[s-1];

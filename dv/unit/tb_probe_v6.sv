@@ -156,6 +156,7 @@ module tb_probe_v6;
 
   // Front end
   logic advance_q;
+  logic advance_next_q;
   logic [1:0] phase_q;
   logic init_busy_q = 1'b1;
   lookup_t stage1_q;
@@ -164,6 +165,7 @@ module tb_probe_v6;
   bit lookups_on = 1'b0;
 
   assign pipe.advance = advance_q;
+  assign pipe.output_ready = advance_next_q;
   assign pipe.phase = phase_q;
   assign pipe.init_busy = init_busy_q;
   assign pipe.accept_count = '0;
@@ -348,12 +350,15 @@ module tb_probe_v6;
   always @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
+      advance_next_q <= 1'b0;
       phase_q   <= '0;
       stage1_q  <= '0;
       gate_q    <= V6_BANKS'($urandom);
       for (int s = 1; s <= DEPTH; s++) stage_id[s] <= -1;
     end else begin
-      advance_q <= $urandom_range(99) < advance_pct;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance_q <= advance_next_q;
+      advance_next_q <= $urandom_range(99) < advance_pct;
       if (advance_q) begin
         phase_q <= phase_q + 1'b1;
         for (int s = 2; s <= DEPTH; s++) stage_id[s] <= stage_id[s-1];

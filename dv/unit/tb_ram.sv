@@ -25,6 +25,7 @@ module tb_ram
 
   logic              rst_n = 1'b0;
   logic              advance = 1'b0;
+  logic              advance_next = 1'b0;
   logic              en = 1'b0;
   logic              write = 1'b0;
   logic [ADDR_W-1:0] addr = '0;
@@ -36,14 +37,14 @@ module tb_ram
       .WIDTH  (WIDTH),
       .LATENCY(LATENCY)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .advance(advance),
-      .en     (en),
-      .write  (write),
-      .addr   (addr),
-      .wdata  (wdata),
-      .rdata  (rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .advance_next(advance_next),
+      .en          (en),
+      .write       (write),
+      .addr        (addr),
+      .wdata       (wdata),
+      .rdata       (rdata)
   );
 
   // Reference memory, in issue order
@@ -342,14 +343,17 @@ module tb_ram
     end
     if (reset_left > 0) begin
       reset_left--;
-      rst_n   = 1'b0;
-      advance = 1'b0;
+      rst_n        = 1'b0;
+      advance      = 1'b0;
+      advance_next = 1'b0;
       drive_idle();
       return;
     end
 
-    rst_n   = 1'b1;
-    advance = pick_advance();
+    // The RAM's own advance copies load the output-ready term a cycle ahead
+    rst_n        = 1'b1;
+    advance      = advance_next;
+    advance_next = pick_advance();
     if ((advance || !PIPELINED) && pick_access(access)) begin
       en = 1'b1;
       write = access.is_write;

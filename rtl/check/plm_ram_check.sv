@@ -5,7 +5,7 @@ module plm_ram_check #(
 ) (
     input logic             clk,
     input logic             rst_n,
-    input logic             advance,
+    input logic             advance_next,
     input logic             en,
     input logic             write,
     input logic [WIDTH-1:0] rdata
@@ -15,6 +15,14 @@ module plm_ram_check #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // The advance every group copy must hold
+  logic advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) advance <= 1'b0;
+    else advance <= advance_next;
+  end
 
   if (LATENCY == 1) begin : g_direct_checks
     // verilator lint_off UNUSEDSIGNAL
@@ -54,6 +62,10 @@ module plm_ram_check #(
     a_group_hit :
     assert property (group_hit_one && group_hit_any == stage_read[LATENCY]);
 
+    // Every group copy equals the unit's advance
+    a_group_advance :
+    assert property (advance ? &g_pipelined.group_advance : ~|g_pipelined.group_advance);
+
     // The output registers load only at an advance
     a_group_hit_hold :
     assert property (!advance |=> $stable(g_pipelined.group_hit_q));
@@ -67,10 +79,10 @@ bind plm_ram plm_ram_check #(
     .WIDTH  (WIDTH),
     .LATENCY(LATENCY)
 ) u_plm_ram_check (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .advance(advance),
-    .en     (en),
-    .write  (write),
-    .rdata  (rdata)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .advance_next(advance_next),
+    .en          (en),
+    .write       (write),
+    .rdata       (rdata)
 );

@@ -40,6 +40,7 @@ module plm_pnr_ram
     );
   end
 
+  logic                                 reset_n;
   logic                                 advance;
   logic                                 issue_en;
   logic                                 issue_write;
@@ -50,15 +51,20 @@ module plm_pnr_ram
   logic [ WIDTH-1:0]                    rdata;
   logic [ OUT_W-1:0]                    word_q;
 
+  // Local reset and advance copies, as a unit of the core holds them. The
+  // reset input is registered first so that the input delay of the port does
+  // not reach into the array.
+  always_ff @(posedge clk) reset_n <= rst_n;
+
   // Local advance copy
   always_ff @(posedge clk) begin
-    if (!rst_n) advance <= 1'b0;
+    if (!reset_n) advance <= 1'b0;
     else advance <= ready;
   end
 
   // Issue stage
   always_ff @(posedge clk) begin
-    if (!rst_n) issue_en <= 1'b0;
+    if (!reset_n) issue_en <= 1'b0;
     else if (advance) issue_en <= en;
   end
 
@@ -75,19 +81,19 @@ module plm_pnr_ram
       .WIDTH  (WIDTH),
       .LATENCY(LATENCY)
   ) u_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .advance(advance),
-      .en     (advance && issue_en),
-      .write  (issue_write),
-      .addr   (issue_addr),
-      .wdata  (issue_wdata),
-      .rdata  (rdata)
+      .clk         (clk),
+      .rst_n       (reset_n),
+      .advance_next(ready),
+      .en          (advance && issue_en),
+      .write       (issue_write),
+      .addr        (issue_addr),
+      .wdata       (issue_wdata),
+      .rdata       (rdata)
   );
 
   // Read and lane of every stage up to the word
   always_ff @(posedge clk) begin
-    if (!rst_n) stage_read <= '0;
+    if (!reset_n) stage_read <= '0;
     else if (advance) stage_read <= {stage_read[LATENCY-1:0], en && !write};
   end
 
@@ -97,7 +103,7 @@ module plm_pnr_ram
 
   // Consumer
   always_ff @(posedge clk) begin
-    if (!rst_n) word_q <= '0;
+    if (!reset_n) word_q <= '0;
     else if (advance) begin
       if (!stage_read[LATENCY]) word_q <= '0;
       else if (NODE) word_q <= OUT_W'(rdata);
