@@ -63,8 +63,14 @@ module plm_ram_check #(
     assert property (group_hit_one && group_hit_any == stage_read[LATENCY]);
 
     // Every group copy equals the unit's advance
+    logic copies_all;
+    logic copies_any;
+
+    assign copies_all = &g_pipelined.group_advance;
+    assign copies_any = |g_pipelined.group_advance;
+
     a_group_advance :
-    assert property (advance ? &g_pipelined.group_advance : ~|g_pipelined.group_advance);
+    assert property (copies_all == advance && copies_any == advance);
 
     // The output registers load only at an advance
     a_group_hit_hold :
