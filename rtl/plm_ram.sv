@@ -108,10 +108,7 @@ module plm_ram
     logic [ROW_W-1:0] issue_row;
     logic [GROUPS-1:0][WIDTH-1:0] group_out_q;
     logic [GROUPS-1:0] group_hit_q;
-    // Every group's advance copy, side by side for the checker
-    // verilator lint_off UNUSEDSIGNAL
     logic [GROUPS-1:0] group_advance;
-    // verilator lint_on UNUSEDSIGNAL
 
     assign issue_row = (ROWS > 1) ? ROW_W'(addr >> MACRO_ADDR_W) : '0;
 
@@ -146,10 +143,10 @@ module plm_ram
           .rst_n(rst_n),
           .en   (1'b1),
           .d    (advance_next),
-          .q    (advance)
+          .q    (group_advance[g])
       );
 
-      assign group_advance[g] = advance;
+      assign advance = group_advance[g];
 
       // Issue-side view of this group
       logic               issue_en;
