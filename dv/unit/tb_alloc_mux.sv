@@ -105,22 +105,39 @@ module tb_alloc_mux;
     end
   end
 
+  // Latency of the RAM behind each pool, numbered by RAM code
+  function automatic int unsigned pool_latency(int unsigned pool);
+    case (pool)
+      int'(RAM_PL1): return LAT_PL1;
+      int'(RAM_PL2): return LAT_PL2;
+      int'(RAM_RESULT): return LAT_RESULT;
+      int'(RAM_PL3): return LAT_PL3;
+      int'(RAM_PL4): return LAT_PL4;
+      default: return ds_ql_latency(pool - int'(RAM_QL1));
+    endcase
+  endfunction
+
   // RAMs, each with a slot in half of the advances
   for (genvar k = 0; k < DS_POOLS; k++) begin : g_ram
     localparam int unsigned ADDR_W = $clog2(DEPTHS[k]);
 
-    logic              slot;
-    logic              rvalid_q;
-    logic [NODE_W-1:0] rdata;
+    localparam int unsigned LATENCY = pool_latency(k);
+
+    // A slot read returns LATENCY advances after the slot, and the word waits
+    // in the RAM's hold register until then
+    logic               slot;
+    logic [LATENCY-1:0] read_age;
+    logic [ NODE_W-1:0] rdata;
 
     assign slot = pipe.advance && ($urandom_range(1) == 0);
     assign ram_port[k].slot = slot;
-    assign ram_port[k].rvalid = rvalid_q;
+    assign ram_port[k].rvalid = read_age[LATENCY-1] && pipe.advance;
     assign ram_port[k].rdata = rdata;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) rvalid_q <= 1'b0;
-      else if (pipe.advance) rvalid_q <= slot && ram_port[k].req && !ram_port[k].write;
+      if (!rst_n) read_age <= '0;
+      else if (pipe.advance)
+        read_age <= (read_age << 1) | LATENCY'(slot && ram_port[k].req && !ram_port[k].write);
     end
 
     plm_ram #(

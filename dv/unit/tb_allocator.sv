@@ -154,6 +154,18 @@ module tb_allocator
     end
   end
 
+  // Latency of the RAM behind each pool, numbered by RAM code
+  function automatic int unsigned pool_latency(int unsigned pool);
+    case (pool)
+      int'(RAM_PL1): return LAT_PL1;
+      int'(RAM_PL2): return LAT_PL2;
+      int'(RAM_RESULT): return LAT_RESULT;
+      int'(RAM_PL3): return LAT_PL3;
+      int'(RAM_PL4): return LAT_PL4;
+      default: return ds_ql_latency(pool - int'(RAM_QL1));
+    endcase
+  endfunction
+
   // Slots and engine writes into live blocks. Pool k gets its slot in phase
   // k mod 4, so in plm_ds several pools share a phase as they do in the core.
   logic [POOLS-1:0] engine_busy;
@@ -162,7 +174,6 @@ module tb_allocator
   int target_addr[POOLS];
   logic [POOLS-1:0] slot;
   logic [POOLS-1:0] port_req;
-  logic [POOLS-1:0] rvalid_q;
   logic [NODE_W-1:0] scribble;
 
   always_ff @(posedge clk) begin
@@ -182,16 +193,22 @@ module tb_allocator
       localparam int unsigned ADDR_W = $clog2(DEPTHS[k]);
       localparam int unsigned DATA_W = (k == int'(RAM_RESULT)) ? RESULT_W : NODE_W;
 
+      localparam int unsigned LATENCY = pool_latency(k);
+
+      // A slot read returns LATENCY advances after the slot, as from the
+      // lookup RAMs, and the word waits in the RAM's hold register until then
       logic [DATA_W-1:0] rdata;
+      logic [LATENCY-1:0] read_age;
 
       assign ram_port[k].slot = slot[k];
-      assign ram_port[k].rvalid = rvalid_q[k];
+      assign ram_port[k].rvalid = read_age[LATENCY-1] && pipe.advance;
       assign ram_port[k].rdata = NODE_W'(rdata);
       assign port_req[k] = ram_port[k].req;
 
       always_ff @(posedge clk) begin
-        if (!rst_n) rvalid_q[k] <= 1'b0;
-        else if (pipe.advance) rvalid_q[k] <= slot[k] && ram_port[k].req && !ram_port[k].write;
+        if (!rst_n) read_age <= '0;
+        else if (pipe.advance)
+          read_age <= (read_age << 1) | LATENCY'(slot[k] && ram_port[k].req && !ram_port[k].write);
       end
 
       plm_ram #(

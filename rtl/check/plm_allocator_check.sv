@@ -141,12 +141,28 @@ module plm_allocator_check
   a_in_flight :
   assert property (SEQ_W'(accept_count - retire_count) <= SEQ_W'(MAX_IN_FLIGHT));
 
+  // Latency of the RAM behind each pool, numbered by RAM code
+  function automatic int unsigned pool_latency(int unsigned pool);
+    case (pool)
+      int'(RAM_PL1): return LAT_PL1;
+      int'(RAM_PL2): return LAT_PL2;
+      int'(RAM_RESULT): return LAT_RESULT;
+      int'(RAM_PL3): return LAT_PL3;
+      int'(RAM_PL4): return LAT_PL4;
+      default: return ds_ql_latency(pool - int'(RAM_QL1));
+    endcase
+  endfunction
+
   for (genvar p = 0; p < POOLS; p++) begin : g_port
-    logic read_wait;
+    localparam int unsigned LATENCY = pool_latency(p);
+
+    // Slot reads by their age in advances
+    logic [LATENCY-1:0] read_age;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) read_wait <= 1'b0;
-      else if (advance) read_wait <= port_slot[p] && port_req[p] && !port_write[p];
+      if (!rst_n) read_age <= '0;
+      else if (advance)
+        read_age <= (read_age << 1) | LATENCY'(port_slot[p] && port_req[p] && !port_write[p]);
     end
 
     a_req_held :
@@ -154,7 +170,7 @@ module plm_allocator_check
         {port_write[p], port_addr[p], port_wdata[p]}
     ));
     a_rvalid :
-    assert property (read_wait && advance |-> port_rvalid[p]);
+    assert property (read_age[LATENCY-1] && advance |-> port_rvalid[p]);
     a_release_shape :
     assert property (pool_transfer[p] |-> pool_rel_class[p] <= CLASS_W'(MAX_CLASSES[p]) &&
         (pool_rel_addr[p] & ((RES_PTR_W'(1) << pool_rel_class[p]) - 1'b1)) == '0 &&
