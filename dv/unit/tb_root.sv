@@ -119,11 +119,12 @@ module tb_root;
     end
   end
 
-  // QL1 RAM. Lookup reads fill the other advancing cycles, so read data is
-  // only good in the advance after the slot.
+  // QL1 RAM at the latency of the product. Lookup reads fill the other
+  // advancing cycles, so read data is only good with the LAT_QL1-th advance
+  // after the slot.
   logic                     ql1_noise;
   logic [   QL1_ADDR_W-1:0] ql1_noise_addr;
-  logic                     ql1_pending;
+  logic [      LAT_QL1-1:0] ql1_pending;
 
   always_ff @(posedge clk) begin
     ql1_noise      <= 1'($urandom_range(1));
@@ -133,31 +134,36 @@ module tb_root;
   assign ql1_port.slot = pipe.advance && pipe.phase == 2'd1;
 
   plm_ram #(
-      .DEPTH(QL1_DEPTH),
-      .WIDTH(NODE_W)
+      .DEPTH  (QL1_DEPTH),
+      .WIDTH  (NODE_W),
+      .LATENCY(LAT_QL1)
   ) u_ql1_ram (
-      .clk  (clk),
-      .en   (ql1_port.slot ? ql1_port.req : pipe.advance && ql1_noise),
-      .write(ql1_port.slot && ql1_port.write),
-      .addr (ql1_port.slot ? ql1_port.addr : ql1_noise_addr),
-      .wdata(ql1_port.wdata),
-      .rdata(ql1_port.rdata)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .advance(pipe.advance),
+      .en     (ql1_port.slot ? ql1_port.req : pipe.advance && ql1_noise),
+      .write  (ql1_port.slot && ql1_port.write),
+      .addr   (ql1_port.slot ? ql1_port.addr : ql1_noise_addr),
+      .wdata  (ql1_port.wdata),
+      .rdata  (ql1_port.rdata)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) ql1_pending <= 1'b0;
-    else if (pipe.advance) ql1_pending <= ql1_port.slot && ql1_port.req && !ql1_port.write;
+    if (!rst_n) ql1_pending <= '0;
+    else if (pipe.advance)
+      ql1_pending <= (ql1_pending << 1)
+          | LAT_QL1'(ql1_port.slot && ql1_port.req && !ql1_port.write);
   end
 
-  assign ql1_port.rvalid = ql1_pending && pipe.advance;
+  assign ql1_port.rvalid = ql1_pending[LAT_QL1-1] && pipe.advance;
 
   function automatic node_t ql1_word(int addr);
-    return node_t'(u_ql1_ram.g_flops.mem[addr]);
+    return node_t'(u_ql1_ram.g_pipelined.g_group[0].g_flops.mem[addr]);
   endfunction
 
   // Link counts, read straight from the private RAM of the unit
   function automatic int link_count(int addr, int slot);
-    return int'(u_dut.u_count_ram.g_flops.mem[addr][slot*COUNT_W+:COUNT_W]);
+    return int'(u_dut.u_count_ram.g_direct.g_flops.mem[addr][slot*COUNT_W+:COUNT_W]);
   endfunction
 
   function automatic bit node_has_bits(node_t node);
@@ -369,45 +375,55 @@ module tb_root;
   );
 
   for (genvar port = 0; port < 2; port++) begin : g_root_ram
-    logic pending;
+    logic [LAT_BANK-1:0] pending;
     assign root_mem[port].slot = pipe.advance && pipe.phase == 2'd2;
     plm_ram #(
-        .DEPTH(BANK_BUCKETS),
-        .WIDTH(BUCKET_WAYS * ROOT_ENTRY_BITS)
+        .DEPTH  (BANK_BUCKETS),
+        .WIDTH  (BUCKET_WAYS * ROOT_ENTRY_BITS),
+        .LATENCY(LAT_BANK)
     ) u_ram (
-        .clk  (clk),
-        .en   (root_mem[port].slot && root_mem[port].req),
-        .write(root_mem[port].slot && root_mem[port].write),
-        .addr (root_mem[port].addr),
-        .wdata(root_mem[port].wdata),
-        .rdata(root_mem[port].rdata)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .advance(pipe.advance),
+        .en     (root_mem[port].slot && root_mem[port].req),
+        .write  (root_mem[port].slot && root_mem[port].write),
+        .addr   (root_mem[port].addr),
+        .wdata  (root_mem[port].wdata),
+        .rdata  (root_mem[port].rdata)
     );
     always_ff @(posedge clk) begin
-      if (!rst_n) pending <= 1'b0;
-      else if (pipe.advance) pending <= root_mem[port].slot && root_mem[port].req && !root_mem[port].write;
+      if (!rst_n) pending <= '0;
+      else if (pipe.advance)
+        pending <= (pending << 1)
+            | LAT_BANK'(root_mem[port].slot && root_mem[port].req && !root_mem[port].write);
     end
-    assign root_mem[port].rvalid = pending && pipe.advance;
+    assign root_mem[port].rvalid = pending[LAT_BANK-1] && pipe.advance;
   end
 
   for (genvar port = 0; port < 2 * LINK_SLOTS; port++) begin : g_link_ram
-    logic pending;
+    logic [LAT_BANK-1:0] pending;
     assign link_mem[port].slot = pipe.advance && pipe.phase == 2'd2;
     plm_ram #(
-        .DEPTH(BANK_BUCKETS),
-        .WIDTH(BUCKET_WAYS * LINK_ENTRY_BITS)
+        .DEPTH  (BANK_BUCKETS),
+        .WIDTH  (BUCKET_WAYS * LINK_ENTRY_BITS),
+        .LATENCY(LAT_BANK)
     ) u_ram (
-        .clk  (clk),
-        .en   (link_mem[port].slot && link_mem[port].req),
-        .write(link_mem[port].slot && link_mem[port].write),
-        .addr (link_mem[port].addr),
-        .wdata(link_mem[port].wdata),
-        .rdata(link_mem[port].rdata)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .advance(pipe.advance),
+        .en     (link_mem[port].slot && link_mem[port].req),
+        .write  (link_mem[port].slot && link_mem[port].write),
+        .addr   (link_mem[port].addr),
+        .wdata  (link_mem[port].wdata),
+        .rdata  (link_mem[port].rdata)
     );
     always_ff @(posedge clk) begin
-      if (!rst_n) pending <= 1'b0;
-      else if (pipe.advance) pending <= link_mem[port].slot && link_mem[port].req && !link_mem[port].write;
+      if (!rst_n) pending <= '0;
+      else if (pipe.advance)
+        pending <= (pending << 1)
+            | LAT_BANK'(link_mem[port].slot && link_mem[port].req && !link_mem[port].write);
     end
-    assign link_mem[port].rvalid = pending && pipe.advance;
+    assign link_mem[port].rvalid = pending[LAT_BANK-1] && pipe.advance;
   end
 
   logic [STASH_DEPTH-1:0]                 root_stash_valid;
@@ -417,13 +433,14 @@ module tb_root;
   logic [LINK_SLOTS-1:0][STASH_DEPTH-1:0][LINK_KEY_W-1:0] link_stash_key;
   logic [LINK_SLOTS-1:0][STASH_DEPTH-1:0][NH_W-1:0] link_stash_data;
 
-  // The banks answer a stash query only while their compare stage holds no
-  // lookup. The models answer in the slot's bubble, two advances after the
-  // slot, and give noise in every other cycle.
+  // The banks answer a stash query while their compare stage holds no lookup,
+  // and hold that answer for one advance. The models answer in the slot's
+  // bubble, LAT_BANK advances after the slot, and in the stage after it, and
+  // give noise in every other cycle.
   logic        stash_answer;
   logic [63:0] stash_noise_q;
 
-  assign stash_answer = pipe.phase == 2'd0;
+  assign stash_answer = pipe.phase == 2'd2 + 2'(LAT_BANK) || pipe.phase == 2'd3 + 2'(LAT_BANK);
 
   always_ff @(posedge clk) stash_noise_q <= {$urandom, $urandom};
 
@@ -512,8 +529,8 @@ module tb_root;
     for (int port = 0; port < 2; port++) begin
       for (int index = 0; index < BANK_BUCKETS; index++) begin
         logic [BUCKET_WAYS*ROOT_ENTRY_BITS-1:0] word;
-        word = port == 0 ? g_root_ram[0].u_ram.g_flops.mem[index]
-                         : g_root_ram[1].u_ram.g_flops.mem[index];
+        word = port == 0 ? g_root_ram[0].u_ram.g_pipelined.g_group[0].g_flops.mem[index]
+                         : g_root_ram[1].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
         for (int way = 0; way < BUCKET_WAYS; way++) begin
           logic [ROOT_ENTRY_BITS-1:0] stored;
           stored = word[way*ROOT_ENTRY_BITS+:ROOT_ENTRY_BITS];
@@ -556,14 +573,14 @@ module tb_root;
 
   function automatic logic [BUCKET_WAYS*LINK_ENTRY_BITS-1:0] link_ram_word(int port, int index);
     unique case (port)
-      0: return g_link_ram[0].u_ram.g_flops.mem[index];
-      1: return g_link_ram[1].u_ram.g_flops.mem[index];
-      2: return g_link_ram[2].u_ram.g_flops.mem[index];
-      3: return g_link_ram[3].u_ram.g_flops.mem[index];
-      4: return g_link_ram[4].u_ram.g_flops.mem[index];
-      5: return g_link_ram[5].u_ram.g_flops.mem[index];
-      6: return g_link_ram[6].u_ram.g_flops.mem[index];
-      default: return g_link_ram[7].u_ram.g_flops.mem[index];
+      0: return g_link_ram[0].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      1: return g_link_ram[1].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      2: return g_link_ram[2].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      3: return g_link_ram[3].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      4: return g_link_ram[4].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      5: return g_link_ram[5].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      6: return g_link_ram[6].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
+      default: return g_link_ram[7].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
     endcase
   endfunction
 `else
@@ -691,8 +708,8 @@ module tb_root;
         last_ql1_alloc = addr;
 
         // Stale node and counts, which creation must overwrite
-        u_ql1_ram.g_flops.mem[addr] = {$urandom, $urandom, $urandom, $urandom};
-        u_dut.u_count_ram.g_flops.mem[addr] = {$urandom, $urandom};
+        u_ql1_ram.g_pipelined.g_group[0].g_flops.mem[addr] = {$urandom, $urandom, $urandom, $urandom};
+        u_dut.u_count_ram.g_direct.g_flops.mem[addr] = {$urandom, $urandom};
       end
     end else begin
       fail($sformatf("allocation in RAM %0d class %0d", alloc.alloc_ram, alloc.alloc_class));
@@ -1124,7 +1141,7 @@ module tb_root;
       new_entry.node = '0;
       shrink_seen++;
     end
-    u_ql1_ram.g_flops.mem[new_entry.ptr] = new_entry.node;
+    u_ql1_ram.g_pipelined.g_group[0].g_flops.mem[new_entry.ptr] = new_entry.node;
     m_root[root] = new_entry;
     check_state();
   endtask
