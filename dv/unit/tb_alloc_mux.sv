@@ -105,23 +105,11 @@ module tb_alloc_mux;
     end
   end
 
-  // Latency of the RAM behind each pool, numbered by RAM code
-  function automatic int unsigned pool_latency(int unsigned pool);
-    case (pool)
-      int'(RAM_PL1): return LAT_PL1;
-      int'(RAM_PL2): return LAT_PL2;
-      int'(RAM_RESULT): return LAT_RESULT;
-      int'(RAM_PL3): return LAT_PL3;
-      int'(RAM_PL4): return LAT_PL4;
-      default: return ds_ql_latency(pool - int'(RAM_QL1));
-    endcase
-  endfunction
-
   // RAMs, each with a slot in half of the advances
   for (genvar k = 0; k < DS_POOLS; k++) begin : g_ram
     localparam int unsigned ADDR_W = $clog2(DEPTHS[k]);
 
-    localparam int unsigned LATENCY = pool_latency(k);
+    localparam int unsigned LATENCY = ram_code_latency(RAM_CODE_W'(k));
 
     // A slot read returns LATENCY advances after the slot, and the word waits
     // in the RAM's hold register until then

@@ -154,18 +154,6 @@ module tb_allocator
     end
   end
 
-  // Latency of the RAM behind each pool, numbered by RAM code
-  function automatic int unsigned pool_latency(int unsigned pool);
-    case (pool)
-      int'(RAM_PL1): return LAT_PL1;
-      int'(RAM_PL2): return LAT_PL2;
-      int'(RAM_RESULT): return LAT_RESULT;
-      int'(RAM_PL3): return LAT_PL3;
-      int'(RAM_PL4): return LAT_PL4;
-      default: return ds_ql_latency(pool - int'(RAM_QL1));
-    endcase
-  endfunction
-
   // Slots and engine writes into live blocks. Pool k gets its slot in phase
   // k mod 4, so in plm_ds several pools share a phase as they do in the core.
   logic [POOLS-1:0] engine_busy;
@@ -193,7 +181,7 @@ module tb_allocator
       localparam int unsigned ADDR_W = $clog2(DEPTHS[k]);
       localparam int unsigned DATA_W = (k == int'(RAM_RESULT)) ? RESULT_W : NODE_W;
 
-      localparam int unsigned LATENCY = pool_latency(k);
+      localparam int unsigned LATENCY = ram_code_latency(RAM_CODE_W'(k));
 
       // A slot read returns LATENCY advances after the slot, as from the
       // lookup RAMs, and the word waits in the RAM's hold register until then

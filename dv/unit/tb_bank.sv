@@ -84,6 +84,7 @@ module tb_bank;
 
   // Front end: slot phases, lookups and their bank hashes
   logic advance_q;
+  logic advance_next_q;
   logic [1:0] phase_q;
   logic init_busy_q;
   lookup_t stage1_q;
@@ -92,6 +93,7 @@ module tb_bank;
   bit lookups_on = 1'b0;
 
   assign pipe.advance = advance_q;
+  assign pipe.output_ready = advance_next_q;
   assign pipe.phase = phase_q;
   assign pipe.init_busy = init_busy_q;
   assign pipe.accept_count = '0;
@@ -217,13 +219,16 @@ module tb_bank;
   always @(posedge clk) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
+      advance_next_q <= 1'b0;
       phase_q <= '0;
       init_busy_q <= 1'b1;
       stage1_q <= '0;
       hashes2_q <= '0;
       for (int s = 1; s <= DEPTH; s++) stage_id[s] <= -1;
     end else begin
-      advance_q   <= $urandom_range(99) < advance_pct;
+      // The RAMs' advance copies load the output-ready term a cycle ahead
+      advance_q   <= advance_next_q;
+      advance_next_q <= $urandom_range(99) < advance_pct;
       init_busy_q <= sweep_busy;
       if (advance_q) begin
         phase_q <= phase_q + 1'b1;
@@ -310,8 +315,8 @@ module tb_bank;
           copies = 0;
           for (int s = 0; s < 2; s++) begin
             index = ADDR_W'(v4_bank_hash(b, s, key));
-            word  = (s == 0) ? u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_flops.mem[index]
-                             : u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_flops.mem[index];
+            word  = (s == 0) ? u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_pipelined.g_group[0].g_flops.mem[index]
+                             : u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_pipelined.g_group[0].g_flops.mem[index];
             for (int w = 0; w < BUCKET_WAYS; w++) begin
               if (word[w].valid && word[w].key == key) begin
                 copies++;
@@ -346,9 +351,9 @@ module tb_bank;
           valid_total = 0;
           for (int i = 0; i < BUCKETS; i++) begin
             for (int w = 0; w < BUCKET_WAYS; w++) begin
-              word = u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_flops.mem[i];
+              word = u_probe.g_bank[b].u_bank.g_sub[0].u_ram.g_pipelined.g_group[0].g_flops.mem[i];
               if (word[w].valid) valid_total++;
-              word = u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_flops.mem[i];
+              word = u_probe.g_bank[b].u_bank.g_sub[1].u_ram.g_pipelined.g_group[0].g_flops.mem[i];
               if (word[w].valid) valid_total++;
             end
           end
@@ -385,6 +390,18 @@ module tb_bank;
         op_stash_write <= 1'b1;
         op_stash_level <= int'(u_dut.level_q);
       end
+    end
+  end
+
+  // The stash answer must be there when the returned bucket words are, so an
+  // advance in S_PROBE with the port idle is a lost advance
+  longint probe_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && advance_q && u_dut.state_q.name() == "S_PROBE" && !u_dut.port_busy
+        && !u_dut.stash_answer_all[u_dut.bank_q]) begin
+      probe_waits++;
+      fail($sformatf("bank %0d op waits in S_PROBE for the stash answer", u_dut.bank_q));
     end
   end
 
@@ -601,6 +618,7 @@ module tb_bank;
       $display("stash places after a walk to level %0d: %0d", l, stash_level[l]);
     end
     $display("%0d lookups checked, %0d cycles with a key in two places", checked, split_cycles);
+    $display("%0d advances waiting in S_PROBE for the stash answer", probe_waits);
 
     if (checked == 0) fail("no lookup checked");
     if (move_writes < min_moves)
