@@ -109,18 +109,23 @@ module tb_alloc_mux;
   for (genvar k = 0; k < DS_POOLS; k++) begin : g_ram
     localparam int unsigned ADDR_W = $clog2(DEPTHS[k]);
 
-    logic              slot;
-    logic              rvalid_q;
-    logic [NODE_W-1:0] rdata;
+    localparam int unsigned LATENCY = ram_code_latency(RAM_CODE_W'(k));
+
+    // A slot read returns LATENCY advances after the slot, and the word waits
+    // in the RAM's hold register until then
+    logic               slot;
+    logic [LATENCY-1:0] read_age;
+    logic [ NODE_W-1:0] rdata;
 
     assign slot = pipe.advance && ($urandom_range(1) == 0);
     assign ram_port[k].slot = slot;
-    assign ram_port[k].rvalid = rvalid_q;
+    assign ram_port[k].rvalid = read_age[LATENCY-1] && pipe.advance;
     assign ram_port[k].rdata = rdata;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) rvalid_q <= 1'b0;
-      else if (pipe.advance) rvalid_q <= slot && ram_port[k].req && !ram_port[k].write;
+      if (!rst_n) read_age <= '0;
+      else if (pipe.advance)
+        read_age <= (read_age << 1) | LATENCY'(slot && ram_port[k].req && !ram_port[k].write);
     end
 
     plm_ram #(
