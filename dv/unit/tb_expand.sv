@@ -229,8 +229,8 @@ module tb_expand
       logic [LANES*STORED_W-1:0] word;
       logic [STORED_W-1:0] stored;
       bit wrong;
-      got = u_segment.u_prefix_ram.g_flops.mem[i];
-      word = u_dut.u_len_ram.g_flops.mem[i/LANES];
+      got = u_segment.u_prefix_ram.g_pipelined.g_group[0].g_flops.mem[i];
+      word = u_dut.u_len_ram.g_direct.g_flops.mem[i/LANES];
       stored = word[STORED_W*(i%LANES)+:STORED_W];
       wrong = after_segment[i].valid ? got != after_segment[i] : got.valid;
       if (stored[SEG_LEN_W] != after_segment[i].valid) wrong = 1'b1;
@@ -266,7 +266,7 @@ module tb_expand
           for (int value = 0; value < (1 << k); value++) begin
             logic [NH_W:0] got;
             bit present;
-            got = u_dut.g_short[k].u_ram.g_flops.mem[(family << k) | value];
+            got = u_dut.g_short[k].u_ram.g_direct.g_flops.mem[(family << k) | value];
             present = routes[family][k].exists(value);
             if (got[NH_W] != present ||
                 (present && got[NH_W-1:0] != routes[family][k][value])) begin

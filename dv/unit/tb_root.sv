@@ -109,12 +109,15 @@ module tb_root;
   assign pipe.accept_count = '0;
   assign pipe.retire_count = '0;
 
+  // The RAMs' advance copies load the output-ready term a cycle ahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pipe.advance <= 1'b0;
-      pipe.phase   <= '0;
+      pipe.advance      <= 1'b0;
+      pipe.output_ready <= 1'b0;
+      pipe.phase        <= '0;
     end else begin
-      pipe.advance <= $urandom_range(99) < advance_pct;
+      pipe.advance      <= pipe.output_ready;
+      pipe.output_ready <= $urandom_range(99) < advance_pct;
       if (pipe.advance) pipe.phase <= pipe.phase + 2'd1;
     end
   end
@@ -140,7 +143,7 @@ module tb_root;
   ) u_ql1_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .advance(pipe.advance),
+      .advance_next(pipe.output_ready),
       .en     (ql1_port.slot ? ql1_port.req : pipe.advance && ql1_noise),
       .write  (ql1_port.slot && ql1_port.write),
       .addr   (ql1_port.slot ? ql1_port.addr : ql1_noise_addr),
@@ -384,7 +387,7 @@ module tb_root;
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
-        .advance(pipe.advance),
+        .advance_next(pipe.output_ready),
         .en     (root_mem[port].slot && root_mem[port].req),
         .write  (root_mem[port].slot && root_mem[port].write),
         .addr   (root_mem[port].addr),
@@ -410,7 +413,7 @@ module tb_root;
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
-        .advance(pipe.advance),
+        .advance_next(pipe.output_ready),
         .en     (link_mem[port].slot && link_mem[port].req),
         .write  (link_mem[port].slot && link_mem[port].write),
         .addr   (link_mem[port].addr),
