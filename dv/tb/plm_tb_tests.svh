@@ -93,9 +93,16 @@ task automatic test_reset();
   source = SOURCE_NONE;
   u_lookups.flush();
   u_commands.flush();
+
+  // The lookup and the command arrive while reset is held, so that both
+  // are still waiting when it is released, whatever the pipeline timing
+  @(posedge clk);
+  rst_n <= 0;
+  @(posedge clk);
   u_lookups.send({ip(10, 2, 0, 1), 96'(0)}, 0);
   u_commands.send(make_cmd(OP_INSERT, 8, ip(10, 0, 0, 0), 7));
-  reset_core(3);
+  repeat (2) @(posedge clk);
+  rst_n <= 1;
   wait_init();
   u_lookups.ready_percent = 100;
   wait_commands();
