@@ -19,6 +19,13 @@ DV_COVERAGE ?= --coverage-line --coverage-user dv/coverage.vlt
 # them, are split so that their C++ files compile in parallel
 DV_SPLIT := --output-split-cfuncs 3000
 
+# The C++ of the test builds is compiled at -O1 instead of Verilator's -Os,
+# which takes less CPU and runs no slower
+DV_OPT ?= OPT_FAST=-O1
+
+# The unit benches hand the same level to the make that verilator --binary runs
+DV_UNIT_OPT := $(foreach setting,$(DV_OPT),-MAKEFLAGS $(setting))
+
 DV_CHECKERS := $(filter-out $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
 DV_RTL ?= -f rtl/plm_v4.f -f rtl/sim_models.f $(DV_CHECKERS)
 DV_RTL_DEPS ?= $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null) $(DV_CHECKERS)
@@ -81,7 +88,7 @@ define dv_verilator_build
 	  cmp -s $$file $(@D)/$${file##*/} || cp $$file $(@D)/; \
 	done
 	+@$(MAKE) -s --no-print-directory -C $(@D) -f $(notdir $@).mk $(if $(3),-j $(3)) \
-	  $(notdir $@) >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	  $(DV_OPT) $(notdir $@) >> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 endef
 
 $(DV_BUILD)/full/Vplm_tb_top: $(DV_TB_DEPS) $(DV_RTL_DEPS)

@@ -108,7 +108,7 @@ formal-sim: $(FORMAL_DIR)/sim/Vplm_sim_formal
 
 $(FORMAL_DIR)/sim/Vplm_sim_formal: $(FORMAL_SIM_SRC) formal/formal.mk
 	@mkdir -p $(FORMAL_DIR)/sim
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(FORMAL_JOBS) \
 	  --top-module plm_sim_formal --Mdir $(FORMAL_DIR)/sim/obj -o ../Vplm_sim_formal \
 	  $(FORMAL_SIM_FLAGS) $(FORMAL_SIM_SRC)

@@ -18,7 +18,7 @@ UNIT_ALLOC_SRC := \
 	rtl/check/plm_allocator_check.sv \
 	dv/unit/tb_allocator.sv
 
-UNIT_ALLOC_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_ALLOC_FLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_ALLOC_JOBS) --top-module tb_allocator
 
 # Every run names its seed, and a run passes only with a PASS line in its log
@@ -73,6 +73,6 @@ unit_alloc_mux: $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux
 
 $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux: $(UNIT_ALLOC_MUX_SRC) dv/unit/allocator.mk
 	mkdir -p $(UNIT_ALLOC_MUX_DIR)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_ALLOC_JOBS) --top-module tb_alloc_mux \
 	  --Mdir $(UNIT_ALLOC_MUX_DIR)/obj -o ../Vtb_alloc_mux $(UNIT_ALLOC_MUX_SRC)

@@ -12,7 +12,7 @@ UNIT_CSR_SRC := \
 	rtl/check/plm_csr_check.sv \
 	dv/unit/tb_csr.sv
 
-UNIT_CSR_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_CSR_VFLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_CSR_JOBS) --top-module tb_csr
 
 .PHONY: unit_csr

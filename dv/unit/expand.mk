@@ -29,7 +29,7 @@ UNIT_EXPAND_SRC := \
 	rtl/check/plm_update_expand_check.sv \
 	dv/unit/tb_expand.sv
 
-UNIT_EXPAND_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_EXPAND_FLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_EXPAND_JOBS) --top-module tb_expand
 
 define unit_expand_run
