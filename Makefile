@@ -82,6 +82,14 @@ elab: $(addprefix elab-,$(TOPS))
 UNIT_ALLOC_JOBS ?= 2
 UNIT_CSR_JOBS ?= 2
 
+# Unit testbenches run with the top-level tests. Make starts prerequisites in
+# the order they are read, so this list comes before the fragments that add
+# their own. The dual-stack core build and its v6_same_path run are the
+# longest chain of the test command, and the plm_core build feeds most
+# mutant rows, so both go first.
+test: test-ds-core dv-test test-ds test-v4 unit_allocator unit_csr unit_bank unit_expand \
+  unit_ram unit_probe_v6
+
 include dv/dv.mk
 include dv/v4.mk
 include dv/ds.mk
@@ -95,10 +103,6 @@ include dv/mutants/mutants.mk
 include syn/pnr.mk
 include syn/count.mk
 include syn/netlist.mk
-
-# Unit testbenches run with the top-level tests
-test: unit_allocator unit_csr unit_bank unit_expand unit_ram unit_probe_v6 test-v4 test-ds \
-  test-ds-core
 
 clean:
 	rm -rf $(BUILD)

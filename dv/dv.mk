@@ -138,5 +138,3 @@ dv-test: $(addprefix dv-run-,$(DV_TESTS))
 	echo "top-level tests: $$known known failures"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
-
-test: dv-test
