@@ -1319,8 +1319,10 @@ and runs its tests, ``make test-ds-core`` builds the core form under
 build/test_ds/core and runs its tests, and each test also has a target of
 its own name. ``make test-ds-load`` runs the full load on its own build. A
 test that fails on a design bug stays in the suite with a line in
-dv/known_failures.txt, read as for the other tests. Each form takes about
-12 minutes to build with three jobs.
+dv/known_failures.txt, read as for the other tests. The core form takes
+about 11 minutes of CPU to build with its C++ at -O1, 1.5 minutes of it in
+Verilator (``make test-ds-core``). Its longest run is ``v6_same_path``, at
+about 10 minutes of CPU, so ``make test`` starts this build and run first.
 
 Most of the run time of the load goes into the design's clocked processes.
 A profile (perf) of the load build at one thirty-second of full size showed

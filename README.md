@@ -140,6 +140,17 @@ rtl/*.sv switched on, and each of its test runs writes its coverage data next
 to its log. `make coverage` merges the data of those runs, so it adds no
 build or run of its own, and the mutant rows rebuild from the same builds.
 
+Every testbench build, top-level and unit, compiles its C++ at -O1 instead
+of Verilator's default -Os (`DV_OPT`). Built both ways, the dual-stack core
+bench took about 10% less CPU at -O1 and the allocator unit bench 13% less,
+and the runs were no slower (`v6_link_keep` took the same CPU, seed 1 of
+`unit_allocator` a quarter less). At -O0 the two largest C++ files of the
+core bench compiled in a third of the CPU time, but the allocator run took
+eight times as long, so -O0 is not used. `make test` starts with the
+dual-stack core build and `v6_same_path`, at about 10 minutes of CPU the
+longest run, and then builds the plm_core bench that most mutant rows
+rebuild from.
+
 Lint waivers, each with its reason, are in the Makefile, in `dv/lint.vlt`
 for the testbenches, and next to their lines. CI runs the test command
 above. `make test-load`, `make test-ds-load`, `make model`, `make synth`,
