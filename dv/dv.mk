@@ -23,8 +23,9 @@ DV_SPLIT := --output-split-cfuncs 3000
 # which takes less CPU and runs no slower
 DV_OPT ?= OPT_FAST=-O1
 
-# The unit benches hand the same level to the make that verilator --binary runs
+# The unit benches hand the same level to the make of their build
 DV_UNIT_OPT := $(foreach setting,$(DV_OPT),-MAKEFLAGS $(setting))
+DV_UNIT_BUILD := dv/unit/build.sh $(DV_UNIT_OPT)
 
 DV_CHECKERS := $(filter-out $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
 DV_RTL ?= -f rtl/plm_v4.f -f rtl/sim_models.f $(DV_CHECKERS)

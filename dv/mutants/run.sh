@@ -66,9 +66,22 @@ base=$(dirname "$binary")
 case "$test" in
   unit_root | unit_probe_v6) base=$(dirname "$base") ;;
 esac
-case "$base" in
-  /* | *..*) record "baseline folder $base is not inside the repository" ;;
-esac
+
+# The folders of the other binaries are copied as well, so that they too
+# compile only what the fault changes
+folders=("$base")
+for each in "${binaries[@]}"; do
+  folder=$(dirname "$each")
+  case "$folder" in
+    "$base" | "$base"/*) ;;
+    *) folders+=("$folder") ;;
+  esac
+done
+for folder in "${folders[@]}"; do
+  case "$folder" in
+    /* | *..*) record "baseline folder $folder is not inside the repository" ;;
+  esac
+done
 for each in "${binaries[@]}"; do
   [ -x "$each" ] || record "no baseline build $each"
 done
@@ -105,9 +118,11 @@ NEW_TEXT="$indent$new" awk -v n="$moved" 'NR == n { print ENVIRON["NEW_TEXT"]; n
 
 # Start from the baseline objects. Verilator leaves output files whose text
 # is unchanged alone, so only the C++ files that the fault touches compile.
-mkdir -p "$copy/$base"
-cp -a "$base"/. "$copy/$base"/
-find "$copy/$base" -name '*.log' ! -name build.log -delete
+for folder in "${folders[@]}"; do
+  mkdir -p "$copy/$folder"
+  cp -a "$folder"/. "$copy/$folder"/
+  find "$copy/$folder" -name '*.log' ! -name build.log -delete
+done
 
 # Build errors, crashes and wall-clock time-outs are never kills
 timeout "$limit" make -C "$copy" -s --no-print-directory "${settings[@]}" "${binaries[@]}" \
@@ -129,7 +144,9 @@ case "$test" in
     result=$(cat "$copy/$dv_build/$test.result" 2>/dev/null || echo none)
     ;;
 esac
-find "$copy/$base" -type f ! -name '*.log' -delete
+for folder in "${folders[@]}"; do
+  find "$copy/$folder" -type f ! -name '*.log' -delete
+done
 
 [ $status -eq 124 ] && record "time-out"
 if [ "$result" = fail ]; then

@@ -18,7 +18,7 @@ UNIT_ALLOC_SRC := \
 	rtl/check/plm_allocator_check.sv \
 	dv/unit/tb_allocator.sv
 
-UNIT_ALLOC_FLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_ALLOC_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_ALLOC_JOBS) --top-module tb_allocator
 
 # Every run names its seed, and a run passes only with a PASS line in its log
@@ -41,12 +41,12 @@ unit_allocator_ds: $(UNIT_ALLOC_DS_DIR)/Vtb_allocator
 
 $(UNIT_ALLOC_DIR)/Vtb_allocator: $(UNIT_ALLOC_SRC) dv/unit/allocator.mk
 	mkdir -p $(UNIT_ALLOC_DIR)
-	verilator $(UNIT_ALLOC_FLAGS) --Mdir $(UNIT_ALLOC_DIR)/obj -o ../Vtb_allocator \
+	$(DV_UNIT_BUILD) $(UNIT_ALLOC_FLAGS) --Mdir $(UNIT_ALLOC_DIR)/obj -o ../Vtb_allocator \
 	  $(UNIT_ALLOC_SRC)
 
 $(UNIT_ALLOC_DS_DIR)/Vtb_allocator: $(UNIT_ALLOC_SRC) dv/unit/allocator.mk
 	mkdir -p $(UNIT_ALLOC_DS_DIR)
-	verilator $(UNIT_ALLOC_FLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_ALLOC_DS_DIR)/obj \
+	$(DV_UNIT_BUILD) $(UNIT_ALLOC_FLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_ALLOC_DS_DIR)/obj \
 	  -o ../Vtb_allocator $(UNIT_ALLOC_SRC)
 
 # The allocation mux with two random requesters in front of the nine pools
@@ -73,6 +73,6 @@ unit_alloc_mux: $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux
 
 $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux: $(UNIT_ALLOC_MUX_SRC) dv/unit/allocator.mk
 	mkdir -p $(UNIT_ALLOC_MUX_DIR)
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_ALLOC_JOBS) --top-module tb_alloc_mux \
 	  --Mdir $(UNIT_ALLOC_MUX_DIR)/obj -o ../Vtb_alloc_mux $(UNIT_ALLOC_MUX_SRC)

@@ -92,7 +92,7 @@ unit_bank: $(sort $(foreach run,$(UNIT_BANK_RUNS),$(call unit_bank_binary,$(run)
 
 $(UNIT_BANK_DIR)/b%/Vtb_bank: $(UNIT_BANK_SRC) dv/unit/bank.mk
 	mkdir -p $(UNIT_BANK_DIR)/b$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_BANK_JOBS) \
 	  --top-module tb_bank -GBUCKETS=$* --Mdir $(UNIT_BANK_DIR)/b$*/obj -o ../Vtb_bank \
 	  $(UNIT_BANK_SRC)
@@ -109,7 +109,7 @@ UNIT_BANK_WIDE_SRC := \
 
 $(UNIT_BANK_DIR)/g%/Vtb_bank_wide: $(UNIT_BANK_WIDE_SRC) dv/unit/bank.mk
 	mkdir -p $(UNIT_BANK_DIR)/g$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_BANK_JOBS) \
 	  --top-module tb_bank_wide -GGROUP=$(word 1,$(subst _b, ,$*)) \
 	  -GBUCKETS=$(word 2,$(subst _b, ,$*)) --Mdir $(UNIT_BANK_DIR)/g$*/obj -o ../Vtb_bank_wide \

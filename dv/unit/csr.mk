@@ -12,7 +12,7 @@ UNIT_CSR_SRC := \
 	rtl/check/plm_csr_check.sv \
 	dv/unit/tb_csr.sv
 
-UNIT_CSR_VFLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_CSR_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_CSR_JOBS) --top-module tb_csr
 
 .PHONY: unit_csr
@@ -29,9 +29,9 @@ unit_csr: $(UNIT_CSR_DIR)/Vtb_csr $(UNIT_CSR_DIR)/Vtb_csr_ds
 
 $(UNIT_CSR_DIR)/Vtb_csr: $(UNIT_CSR_SRC) dv/unit/csr.mk
 	mkdir -p $(UNIT_CSR_DIR)
-	verilator $(UNIT_CSR_VFLAGS) --Mdir $(UNIT_CSR_DIR)/obj -o ../Vtb_csr $(UNIT_CSR_SRC)
+	$(DV_UNIT_BUILD) $(UNIT_CSR_VFLAGS) --Mdir $(UNIT_CSR_DIR)/obj -o ../Vtb_csr $(UNIT_CSR_SRC)
 
 $(UNIT_CSR_DIR)/Vtb_csr_ds: $(UNIT_CSR_SRC) dv/unit/csr.mk
 	mkdir -p $(UNIT_CSR_DIR)
-	verilator $(UNIT_CSR_VFLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_CSR_DIR)/obj_ds -o ../Vtb_csr_ds \
+	$(DV_UNIT_BUILD) $(UNIT_CSR_VFLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_CSR_DIR)/obj_ds -o ../Vtb_csr_ds \
 	  $(UNIT_CSR_SRC)

@@ -29,7 +29,7 @@ UNIT_EXPAND_SRC := \
 	rtl/check/plm_update_expand_check.sv \
 	dv/unit/tb_expand.sv
 
-UNIT_EXPAND_FLAGS := --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_EXPAND_FLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j $(UNIT_EXPAND_JOBS) --top-module tb_expand
 
 define unit_expand_run
@@ -51,9 +51,9 @@ unit_expand_ds: $(UNIT_EXPAND_DS_DIR)/Vtb_expand
 
 $(UNIT_EXPAND_DIR)/Vtb_expand: $(UNIT_EXPAND_SRC) dv/unit/expand.mk
 	mkdir -p $(UNIT_EXPAND_DIR)
-	verilator $(UNIT_EXPAND_FLAGS) --Mdir $(UNIT_EXPAND_DIR)/obj -o ../Vtb_expand $(UNIT_EXPAND_SRC)
+	$(DV_UNIT_BUILD) $(UNIT_EXPAND_FLAGS) --Mdir $(UNIT_EXPAND_DIR)/obj -o ../Vtb_expand $(UNIT_EXPAND_SRC)
 
 $(UNIT_EXPAND_DS_DIR)/Vtb_expand: $(UNIT_EXPAND_SRC) dv/unit/expand.mk
 	mkdir -p $(UNIT_EXPAND_DS_DIR)
-	verilator $(UNIT_EXPAND_FLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_EXPAND_DS_DIR)/obj \
+	$(DV_UNIT_BUILD) $(UNIT_EXPAND_FLAGS) -GDUAL_STACK=1 --Mdir $(UNIT_EXPAND_DS_DIR)/obj \
 	  -o ../Vtb_expand $(UNIT_EXPAND_SRC)

@@ -62,7 +62,7 @@ unit_part2: $(foreach form,$(sort $(foreach run,$(UNIT_PART2_RUNS),$(UNIT_PART2_
 
 $(UNIT_PART2_DIR)/%/Vtb_part2: $(UNIT_PART2_SRC) dv/unit/part2.mk
 	mkdir -p $(UNIT_PART2_DIR)/$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_PART2_JOBS) $(UNIT_PART2_DEFINES_$*) \
 	  --top-module tb_part2 --Mdir $(UNIT_PART2_DIR)/$*/obj -o ../Vtb_part2 $(UNIT_PART2_SRC)
 

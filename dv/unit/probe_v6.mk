@@ -48,7 +48,7 @@ unit_probe_v6: $(sort $(foreach run,$(UNIT_PROBE_V6_RUNS),$(call unit_probe_v6_b
 
 $(UNIT_PROBE_V6_DIR)/b%/Vtb_probe_v6: $(UNIT_PROBE_V6_SRC) dv/unit/probe_v6.mk
 	mkdir -p $(UNIT_PROBE_V6_DIR)/b$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_PROBE_V6_JOBS) \
 	  --top-module tb_probe_v6 -GBUCKETS=$* --Mdir $(UNIT_PROBE_V6_DIR)/b$*/obj -o ../Vtb_probe_v6 \
 	  $(UNIT_PROBE_V6_SRC)

@@ -46,7 +46,7 @@ unit_ram: $(foreach run,$(UNIT_RAM_RUNS),$(UNIT_RAM_DIR)/$(run)/Vtb_ram)
 
 $(UNIT_RAM_DIR)/%/Vtb_ram: $(UNIT_RAM_SRC) dv/unit/ram.mk
 	mkdir -p $(UNIT_RAM_DIR)/$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_RAM_JOBS) -DPLM_MACROS \
 	  --top-module tb_ram -GDEPTH=$(UNIT_RAM_DEPTH_$*) -GWIDTH=$(UNIT_RAM_WIDTH_$*) \
 	  --Mdir $(UNIT_RAM_DIR)/$*/obj -o ../Vtb_ram $(UNIT_RAM_SRC)

@@ -78,7 +78,7 @@ unit_root: $(sort $(foreach run,$(UNIT_ROOT_RUNS),$(UNIT_ROOT_DIR)/$(UNIT_ROOT_B
 
 $(UNIT_ROOT_DIR)/%/Vtb_root: $(UNIT_ROOT_SRC) dv/unit/root.mk
 	mkdir -p $(UNIT_ROOT_DIR)/$*
-	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_ROOT_JOBS) $(UNIT_ROOT_DEFINES_$*) \
 	  --top-module tb_root --Mdir $(UNIT_ROOT_DIR)/$*/obj -o ../Vtb_root $(UNIT_ROOT_SRC)
 
