@@ -142,7 +142,7 @@ build or run of its own, and the mutant rows rebuild from the same builds.
 
 Every testbench build, top-level and unit, compiles its C++ at -O1 instead
 of Verilator's default -Os (`DV_OPT`). Built both ways, the dual-stack core
-bench took about 10% less CPU at -O1 and the allocator unit bench 13% less,
+bench took 5 to 10% less CPU at -O1 and the allocator unit bench 13% less,
 and the runs were no slower (`v6_link_keep` took the same CPU, seed 1 of
 `unit_allocator` a quarter less). At -O0 the two largest C++ files of the
 core bench compiled in a third of the CPU time, but the allocator run took
@@ -150,6 +150,12 @@ eight times as long, so -O0 is not used. `make test` starts with the
 dual-stack core build and `v6_same_path`, at about 10 minutes of CPU the
 longest run, and then builds the plm_core bench that most mutant rows
 rebuild from.
+
+The unit testbenches verilate beside their build as the top-level ones do
+(`dv/unit/build.sh`), so a mutant row recompiles only the C++ files that its
+fault changes. A `unit_allocator` row rebuilds three benches, and M02 took
+48 seconds of CPU this way against 181 seconds when every bench compiled
+again with the Verilator runtime (`make mutant-M02`).
 
 Lint waivers, each with its reason, are in the Makefile, in `dv/lint.vlt`
 for the testbenches, and next to their lines. CI runs the test command
