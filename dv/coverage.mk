@@ -9,7 +9,7 @@ COV_UNHIT := dv/cover/known_unhit.txt
 
 # The runs of every top-level test, and the data files they write
 COV_RUNS := $(addprefix dv-run-,$(DV_TESTS)) $(addprefix dv4-run-,$(DV4_TESTS)) \
-            $(addprefix ds-run-,$(DS_TESTS) $(DSC_TESTS))
+            $(addprefix ds-run-,$(DS_TESTS)) ds-core-runs
 COV_DATA := $(patsubst %,$(DV_BUILD)/%.dat,$(DV_TESTS)) $(patsubst %,$(DV4_BUILD)/%.dat,$(DV4_TESTS)) \
             $(patsubst %,$(DS_BUILD)/%.dat,$(DS_TESTS) $(DSC_TESTS))
 

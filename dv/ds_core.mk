@@ -18,6 +18,15 @@ $(DS_BUILD)/core/Vplm_ds_tb_top: $(DS_TB_DEPS) $(DS_RTL_DEPS)
 
 $(foreach test,$(DSC_TESTS),$(eval $(call ds_test_rules,$(test),core,$(DS_SEED_$(test)),$(DS_ARGS_$(test)))))
 
-.PHONY: test-ds-core
-test-ds-core: $(addprefix ds-run-,$(DSC_TESTS))
+# Under make -j a run whose build is still going is skipped, and make comes
+# back to it only on its next pass over the goals, after every other build
+# and proof task of the test command has started. The core build and its
+# runs therefore go through a make of their own, which starts v6_same_path,
+# the longest run, as soon as the build is done. Nothing outside this make
+# names the core runs, so the two never build the same file.
+.PHONY: ds-core-runs test-ds-core
+ds-core-runs:
+	+@$(MAKE) --no-print-directory $(addprefix ds-run-,$(DSC_TESTS))
+
+test-ds-core: ds-core-runs
 	$(call ds_summary,$(DSC_TESTS),dual-stack core tests)

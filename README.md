@@ -149,7 +149,11 @@ core bench compiled in a third of the CPU time, but the allocator run took
 eight times as long, so -O0 is not used. `make test` starts with the
 dual-stack core build and `v6_same_path`, at about 10 minutes of CPU the
 longest run, and then builds the plm_core bench that most mutant rows
-rebuild from.
+rebuild from. Under `make -j`, make starts a run whose build was still going
+only on its next pass over the goals, which in the test command comes after
+every other build and proof task has started. The core build and its runs
+therefore go through a make of their own (`ds-core-runs`), which starts
+`v6_same_path` as soon as the build is done.
 
 The unit testbenches verilate beside their build as the top-level ones do
 (`dv/unit/build.sh`), so a mutant row recompiles only the C++ files that its
