@@ -5,23 +5,25 @@
 UNIT_RAM_DIR ?= $(BUILD)/unit_ram
 UNIT_RAM_JOBS ?= 2
 UNIT_RAM_CYCLES ?= 100000
-UNIT_RAM_RUNS ?= t3_d70000_w60 t2_d70000_w60 t3_d33000_w40 t2_d20000_w117 t3_d5000_w60 \
+UNIT_RAM_RUNS ?= t3_d70000_w60 t2_d60000_w39 t3_d33000_w40 t2_d20000_w117 t3_d5000_w60 \
 	t3_d2048_w39 t2_d2048_w39 t1_d2048_w39 t1_d5000_w60 t1_d8192_w40 t2_d64_w60 f3_d70000_w60 \
 	f2_d5000_w60
 
-# Three row groups of 16, 16 and 3 rows, the last row partly used
+# Five row groups, the last of three rows, the last row partly used
 UNIT_RAM_SHAPE_t3_d70000_w60 := 70000 60 3
 UNIT_RAM_SEED_t3_d70000_w60 := 1
-UNIT_RAM_SHAPE_t2_d70000_w60 := 70000 60 2
-UNIT_RAM_SEED_t2_d70000_w60 := 2
 UNIT_RAM_SHAPE_f3_d70000_w60 := 70000 60 3
 UNIT_RAM_SEED_f3_d70000_w60 := 3
 
-# Two row groups, the second a single part-used row, one bit in the second column
+# Four row groups of one column at latency 2
+UNIT_RAM_SHAPE_t2_d60000_w39 := 60000 39 2
+UNIT_RAM_SEED_t2_d60000_w39 := 2
+
+# Three row groups, the last a single part-used row, one bit in the second column
 UNIT_RAM_SHAPE_t3_d33000_w40 := 33000 40 3
 UNIT_RAM_SEED_t3_d33000_w40 := 4
 
-# A single group of ten rows of three full columns
+# Two groups of ten rows of three full columns
 UNIT_RAM_SHAPE_t2_d20000_w117 := 20000 117 2
 UNIT_RAM_SEED_t2_d20000_w117 := 5
 
@@ -74,7 +76,7 @@ $(addprefix unit_ram-,$(UNIT_RAM_RUNS)): unit_ram-%: $(UNIT_RAM_DIR)/%/Vtb_ram
 $(UNIT_RAM_DIR)/%/Vtb_ram: $(UNIT_RAM_SRC) dv/unit/ram.mk
 	@test -n "$(call unit_ram_shape,$*)" || { echo "tb_ram: no shape for run $*"; exit 1; }
 	mkdir -p $(UNIT_RAM_DIR)/$*
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(DV_UNIT_BUILD) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(UNIT_RAM_JOBS) $(call unit_ram_define,$*) \
 	  --top-module tb_ram -GDEPTH=$(word 1,$(call unit_ram_shape,$*)) \
 	  -GWIDTH=$(word 2,$(call unit_ram_shape,$*)) -GLATENCY=$(word 3,$(call unit_ram_shape,$*)) \
