@@ -1,8 +1,10 @@
 // AXI4-Lite register block of plm_v4 and plm_ds. Software stages a command and
 // pushes it into the command FIFO, and pops completions one read at a time. We
-// hold one write and one read in flops and execute each in the next cycle, so
-// the decode and the read mux start from registers. The plm_ds build adds the
-// occupancy of its extra pools and banks at offsets that plm_v4 leaves unused.
+// hold one write and one read in flops and execute each in the next cycle. The
+// register an access targets is decoded into one-hot selects as its address is
+// accepted, so the write enables and the AND-OR read mux start from flops. The
+// plm_ds build adds the occupancy of its extra pools and banks at offsets that
+// plm_v4 leaves unused, and a plm_v4 offset selects the same register there.
 module plm_csr
   import plm_pkg::*;
 #(
@@ -65,9 +67,6 @@ module plm_csr
   localparam int unsigned CPL_VALID = 31;
   localparam int unsigned CPL_STATUS_SHIFT = 16;
   localparam int unsigned CPL_TAG_SHIFT = 0;
-
-  localparam int unsigned POOL_SEL_W = $clog2(POOLS);
-  localparam int unsigned BANK_SEL_W = $clog2(BANKS);
 
   // "PLM4" for plm_v4, "PLMD" for plm_ds
   localparam logic [DATA_W-1:0] ID_VALUE = DUAL_STACK ? 32'h504C_4D44 : 32'h504C_4D34;
@@ -136,59 +135,146 @@ module plm_csr
     end
   endfunction
 
+  typedef struct packed {
+    logic [3:0] prefix;
+    logic len;
+    logic family;
+    logic nh;
+    logic opcode;
+    logic tag;
+    logic push;
+    logic error;
+    logic irq_status;
+    logic irq_enable;
+  } write_select_t;
+
+  typedef struct packed {
+    logic id;
+    logic version;
+    logic status;
+    logic error;
+    logic irq_status;
+    logic irq_enable;
+    logic [3:0] prefix;
+    logic len;
+    logic family;
+    logic nh;
+    logic opcode;
+    logic tag;
+    logic pop;
+    logic [ERR_CODES-1:0] err_count;
+    logic [POOLS-1:0] high_water;
+    logic [POOLS-1:0] words_used;
+    logic [BANKS-1:0] bank_entries;
+    logic [BANKS-1:0] stash_used;
+  } read_select_t;
+
+  function automatic write_select_t write_decode(input logic [ADDR_W-1:0] addr);
+    write_decode = '0;
+    for (int i = 0; i < 4; i++) write_decode.prefix[i] = addr == CMD_PREFIX0 + ADDR_W'(4 * i);
+    write_decode.len = addr == CMD_LEN;
+    write_decode.family = addr == CMD_FAMILY;
+    write_decode.nh = addr == CMD_NH;
+    write_decode.opcode = addr == CMD_OPCODE;
+    write_decode.tag = addr == CMD_TAG;
+    write_decode.push = addr == CMD_PUSH;
+    write_decode.error = addr == ERROR;
+    write_decode.irq_status = addr == IRQ_STATUS;
+    write_decode.irq_enable = addr == IRQ_ENABLE;
+  endfunction
+
+  function automatic read_select_t read_decode(input logic [ADDR_W-1:0] addr);
+    read_decode = '0;
+    read_decode.id = addr == ID;
+    read_decode.version = addr == VERSION;
+    read_decode.status = addr == STATUS;
+    read_decode.error = addr == ERROR;
+    read_decode.irq_status = addr == IRQ_STATUS;
+    read_decode.irq_enable = addr == IRQ_ENABLE;
+    for (int i = 0; i < 4; i++) read_decode.prefix[i] = addr == CMD_PREFIX0 + ADDR_W'(4 * i);
+    read_decode.len = addr == CMD_LEN;
+    read_decode.family = addr == CMD_FAMILY;
+    read_decode.nh = addr == CMD_NH;
+    read_decode.opcode = addr == CMD_OPCODE;
+    read_decode.tag = addr == CMD_TAG;
+    read_decode.pop = addr == CPL_POP;
+    for (int s = 0; s < ERR_CODES; s++) begin
+      read_decode.err_count[s] = addr == ERR_FIRST + ADDR_W'(4 * s);
+    end
+
+    // Both offsets of a pool or bank select one register in plm_ds
+    for (int p = 0; p < POOLS; p++) begin
+      read_decode.high_water[p] = (p < V4_POOLS && addr == HIGH_WATER_FIRST + ADDR_W'(4 * p)) ||
+          (DUAL_STACK && addr == DS_HIGH_WATER_FIRST + ADDR_W'(4 * p));
+      read_decode.words_used[p] = (p < V4_POOLS && addr == WORDS_USED_FIRST + ADDR_W'(4 * p)) ||
+          (DUAL_STACK && addr == DS_WORDS_USED_FIRST + ADDR_W'(4 * p));
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      read_decode.bank_entries[b] =
+          (b < V4_BANKS && addr == BANK_ENTRIES_FIRST + ADDR_W'(4 * b)) ||
+          (DUAL_STACK && addr == DS_BANK_ENTRIES_FIRST + ADDR_W'(4 * b));
+      read_decode.stash_used[b] = (b < V4_BANKS && addr == STASH_USED_FIRST + ADDR_W'(4 * b)) ||
+          (DUAL_STACK && addr == DS_STASH_USED_FIRST + ADDR_W'(4 * b));
+    end
+  endfunction
+
   // Write channel state
-  logic                                     aw_held_q;
-  logic [   ADDR_W-1:0]                     aw_addr_q;
-  logic                                     w_held_q;
-  logic [   DATA_W-1:0]                     w_data_q;
-  logic [ DATA_W/8-1:0]                     w_strb_q;
-  logic                                     b_pending_q;
-  logic [          1:0]                     bresp_q;
-  logic                                     write_fire;
-  logic [  ERROR_W-1:0]                     write_clear;
+  logic                                              aw_held_q;
+  logic          [   ADDR_W-1:0]                     aw_addr_q;
+  logic                                              w_held_q;
+  logic          [   DATA_W-1:0]                     w_data_q;
+  logic          [ DATA_W/8-1:0]                     w_strb_q;
+  logic                                              b_pending_q;
+  logic          [          1:0]                     bresp_q;
+  logic                                              write_fire;
+  logic          [  ERROR_W-1:0]                     write_clear;
 
   // Read channel state
-  logic                                     ar_held_q;
-  logic [   ADDR_W-1:0]                     ar_addr_q;
-  logic                                     r_pending_q;
-  logic [   DATA_W-1:0]                     rdata_q;
-  logic [          1:0]                     rresp_q;
-  logic                                     read_fire;
-  logic [   DATA_W-1:0]                     read_value;
+  logic                                              ar_held_q;
+  logic          [   ADDR_W-1:0]                     ar_addr_q;
+  logic                                              r_pending_q;
+  logic          [   DATA_W-1:0]                     rdata_q;
+  logic          [          1:0]                     rresp_q;
+  logic                                              read_fire;
+  logic          [   DATA_W-1:0]                     read_value;
 
   // Registers
-  logic [          3:0][        DATA_W-1:0] prefix_q;
-  logic [    LEN_W-1:0]                     len_q;
-  logic                                     family_q;
-  logic [     NH_W-1:0]                     nh_q;
-  logic [          2:0]                     opcode_q;
-  logic [CMD_TAG_W-1:0]                     tag_q;
-  logic [  ERROR_W-1:0]                     error_q;
-  logic [    IRQ_W-1:0]                     irq_status_q;
-  logic [    IRQ_W-1:0]                     irq_enable_q;
-  logic [ERR_CODES-1:0][        DATA_W-1:0] err_count_q;
-  logic                                     init_busy_q;
-  logic                                     irq_q;
+  logic          [          3:0][        DATA_W-1:0] prefix_q;
+  logic          [    LEN_W-1:0]                     len_q;
+  logic                                              family_q;
+  logic          [     NH_W-1:0]                     nh_q;
+  logic          [          2:0]                     opcode_q;
+  logic          [CMD_TAG_W-1:0]                     tag_q;
+  logic          [  ERROR_W-1:0]                     error_q;
+  logic          [    IRQ_W-1:0]                     irq_status_q;
+  logic          [    IRQ_W-1:0]                     irq_enable_q;
+  logic          [ERR_CODES-1:0][        DATA_W-1:0] err_count_q;
+  logic                                              init_busy_q;
+  logic                                              irq_q;
 
   // Occupancy copies
-  logic [    BANKS-1:0][     STASH_IDX_W:0] stash_used_q;
-  logic [    POOLS-1:0][       RES_PTR_W:0] pool_high_water_q;
-  logic [    POOLS-1:0][       RES_PTR_W:0] pool_words_used_q;
-  logic [    BANKS-1:0][BANK_ENTRIES_W-1:0] bank_entries_q;
+  logic          [    BANKS-1:0][     STASH_IDX_W:0] stash_used_q;
+  logic          [    POOLS-1:0][       RES_PTR_W:0] pool_high_water_q;
+  logic          [    POOLS-1:0][       RES_PTR_W:0] pool_words_used_q;
+  logic          [    BANKS-1:0][BANK_ENTRIES_W-1:0] bank_entries_q;
 
   // FIFOs
-  logic                                     push;
-  logic                                     push_ready;
-  logic                                     push_error;
-  cmd_t                                     staged;
-  logic                                     pop;
-  logic                                     pop_valid;
-  cpl_t                                     pop_data;
-  logic [  LEVEL_W-1:0]                     cpl_level;
-  logic                                     cpl_fire;
-  logic [  ERR_CODES:1]                     status_seen;
-  logic                                     sweep_done;
-  logic [  LEVEL_W-1:0]                     cmd_count;
+  logic                                              push;
+  logic                                              push_ready;
+  logic                                              push_error;
+  cmd_t                                              staged;
+  logic                                              pop;
+  logic                                              pop_valid;
+  cpl_t                                              pop_data;
+  logic          [  LEVEL_W-1:0]                     cpl_level;
+  logic                                              cpl_fire;
+  logic          [  ERR_CODES:1]                     status_seen;
+  logic                                              sweep_done;
+  logic          [  LEVEL_W-1:0]                     cmd_count;
+
+  // Registered decodes
+  write_select_t                                     write_select_q;
+  read_select_t                                      read_select_q;
 
   // AXI handshakes
   // Reset is part of every ready and valid because the held flags still show
@@ -238,12 +324,18 @@ module plm_csr
 
   // Request and response payloads
   always_ff @(posedge clk) begin
-    if (s_axi_awvalid && s_axi_awready) aw_addr_q <= {s_axi_awaddr[ADDR_W-1:2], 2'b00};
+    if (s_axi_awvalid && s_axi_awready) begin
+      aw_addr_q <= {s_axi_awaddr[ADDR_W-1:2], 2'b00};
+      write_select_q <= write_decode({s_axi_awaddr[ADDR_W-1:2], 2'b00});
+    end
     if (s_axi_wvalid && s_axi_wready) begin
       w_data_q <= s_axi_wdata;
       w_strb_q <= s_axi_wstrb;
     end
-    if (s_axi_arvalid && s_axi_arready) ar_addr_q <= {s_axi_araddr[ADDR_W-1:2], 2'b00};
+    if (s_axi_arvalid && s_axi_arready) begin
+      ar_addr_q <= {s_axi_araddr[ADDR_W-1:2], 2'b00};
+      read_select_q <= read_decode({s_axi_araddr[ADDR_W-1:2], 2'b00});
+    end
     if (write_fire) bresp_q <= (in_map(aw_addr_q) && !push_error) ? RESP_OKAY : RESP_SLVERR;
     if (read_fire) begin
       rdata_q <= read_value;
@@ -262,18 +354,13 @@ module plm_csr
       tag_q    <= '0;
     end else if (write_fire) begin
       for (int i = 0; i < 4; i++) begin
-        if (aw_addr_q == CMD_PREFIX0 + ADDR_W'(4 * i)) begin
-          prefix_q[i] <= merge(prefix_q[i], w_data_q, w_strb_q);
-        end
+        if (write_select_q.prefix[i]) prefix_q[i] <= merge(prefix_q[i], w_data_q, w_strb_q);
       end
-      unique case (aw_addr_q)
-        CMD_LEN: len_q <= LEN_W'(merge(DATA_W'(len_q), w_data_q, w_strb_q));
-        CMD_FAMILY: family_q <= w_strb_q[0] ? w_data_q[0] : family_q;
-        CMD_NH: nh_q <= NH_W'(merge(DATA_W'(nh_q), w_data_q, w_strb_q));
-        CMD_OPCODE: opcode_q <= w_strb_q[0] ? w_data_q[2:0] : opcode_q;
-        CMD_TAG: tag_q <= CMD_TAG_W'(merge(DATA_W'(tag_q), w_data_q, w_strb_q));
-        default: ;
-      endcase
+      if (write_select_q.len) len_q <= LEN_W'(merge(DATA_W'(len_q), w_data_q, w_strb_q));
+      if (write_select_q.family && w_strb_q[0]) family_q <= w_data_q[0];
+      if (write_select_q.nh) nh_q <= NH_W'(merge(DATA_W'(nh_q), w_data_q, w_strb_q));
+      if (write_select_q.opcode && w_strb_q[0]) opcode_q <= w_data_q[2:0];
+      if (write_select_q.tag) tag_q <= CMD_TAG_W'(merge(DATA_W'(tag_q), w_data_q, w_strb_q));
     end
   end
 
@@ -287,7 +374,7 @@ module plm_csr
       };
 
   // Command FIFO
-  assign push = write_fire && aw_addr_q == CMD_PUSH;
+  assign push = write_fire && write_select_q.push;
   assign push_error = push && !push_ready;
 
   plm_fifo #(
@@ -306,7 +393,7 @@ module plm_csr
   );
 
   // Completion FIFO
-  assign pop = read_fire && ar_addr_q == CPL_POP;
+  assign pop = read_fire && read_select_q.pop;
   assign cpl_fire = cpl_valid && cpl_ready;
 
   plm_fifo #(
@@ -351,13 +438,13 @@ module plm_csr
       irq_q <= |(irq_status_q & irq_enable_q);
 
       // Sets win over a clear in the same cycle
-      error_q <= error_q & ~((write_fire && aw_addr_q == ERROR) ? write_clear : '0)
+      error_q <= error_q & ~((write_fire && write_select_q.error) ? write_clear : '0)
           | {status_seen, push_error};
       irq_status_q <= irq_status_q &
-          ~((write_fire && aw_addr_q == IRQ_STATUS) ? write_clear[IRQ_W-1:0] : '0)
+          ~((write_fire && write_select_q.irq_status) ? write_clear[IRQ_W-1:0] : '0)
           | {sweep_done, push_error, pop_valid};
 
-      if (write_fire && aw_addr_q == IRQ_ENABLE) begin
+      if (write_fire && write_select_q.irq_enable) begin
         irq_enable_q <= IRQ_W'(merge(DATA_W'(irq_enable_q), w_data_q, w_strb_q));
       end
     end
@@ -382,52 +469,46 @@ module plm_csr
 
   // Read mux
   always_comb begin
+    logic [DATA_W-1:0] status_value;
+    logic [DATA_W-1:0] pop_value;
+
+    status_value = '0;
+    status_value[STATUS_INIT_BUSY] = init_busy_q;
+    status_value[STATUS_CMD_FULL] = !push_ready;
+    status_value[STATUS_CMD_EMPTY] = !cmd_valid;
+    status_value[STATUS_CMD_LEVEL_SHIFT+:LEVEL_W] = cmd_count;
+    status_value[STATUS_CPL_LEVEL_SHIFT+:LEVEL_W] = cpl_level;
+
+    pop_value = '0;
+    pop_value[CPL_VALID] = pop_valid;
+    pop_value[CPL_STATUS_SHIFT+:$bits(status_e)] = pop_data.status;
+    pop_value[CPL_TAG_SHIFT+:CMD_TAG_W] = pop_data.tag;
+
     read_value = '0;
-    unique case (ar_addr_q) inside
-      ID: read_value = ID_VALUE;
-      VERSION: read_value = VERSION_VALUE;
-      STATUS: begin
-        read_value[STATUS_INIT_BUSY] = init_busy_q;
-        read_value[STATUS_CMD_FULL] = !push_ready;
-        read_value[STATUS_CMD_EMPTY] = !cmd_valid;
-        read_value[STATUS_CMD_LEVEL_SHIFT+:LEVEL_W] = cmd_count;
-        read_value[STATUS_CPL_LEVEL_SHIFT+:LEVEL_W] = cpl_level;
-      end
-      ERROR: read_value = DATA_W'(error_q);
-      IRQ_STATUS: read_value = DATA_W'(irq_status_q);
-      IRQ_ENABLE: read_value = DATA_W'(irq_enable_q);
-      [CMD_PREFIX0 : CMD_PREFIX3]: read_value = prefix_q[ar_addr_q[3:2]];
-      CMD_LEN: read_value = DATA_W'(len_q);
-      CMD_FAMILY: read_value = DATA_W'(family_q);
-      CMD_NH: read_value = DATA_W'(nh_q);
-      CMD_OPCODE: read_value = DATA_W'(opcode_q);
-      CMD_TAG: read_value = DATA_W'(tag_q);
-      CPL_POP: begin
-        read_value[CPL_VALID] = pop_valid;
-        if (pop_valid) begin
-          read_value[CPL_STATUS_SHIFT+:$bits(status_e)] = pop_data.status;
-          read_value[CPL_TAG_SHIFT+:CMD_TAG_W] = pop_data.tag;
-        end
-      end
-      [ERR_FIRST : ERR_LAST]: read_value = err_count_q[ar_addr_q[4:2]];
-      [HIGH_WATER_FIRST : HIGH_WATER_LAST]:
-      read_value = DATA_W'(pool_high_water_q[POOL_SEL_W'(ar_addr_q[3:2])]);
-      [WORDS_USED_FIRST : WORDS_USED_LAST]:
-      read_value = DATA_W'(pool_words_used_q[POOL_SEL_W'(ar_addr_q[3:2])]);
-      [BANK_ENTRIES_FIRST : BANK_ENTRIES_LAST]:
-      read_value = DATA_W'(bank_entries_q[BANK_SEL_W'(ar_addr_q[4:2])]);
-      [STASH_USED_FIRST : STASH_USED_LAST]:
-      read_value = DATA_W'(stash_used_q[BANK_SEL_W'(ar_addr_q[4:2])]);
-      [DS_HIGH_WATER_FIRST : DS_HIGH_WATER_LAST]:
-      if (DUAL_STACK) read_value = DATA_W'(pool_high_water_q[ar_addr_q[2+:POOL_SEL_W]]);
-      [DS_WORDS_USED_FIRST : DS_WORDS_USED_LAST]:
-      if (DUAL_STACK) read_value = DATA_W'(pool_words_used_q[ar_addr_q[2+:POOL_SEL_W]]);
-      [DS_BANK_ENTRIES_FIRST : DS_BANK_ENTRIES_LAST]:
-      if (DUAL_STACK) read_value = DATA_W'(bank_entries_q[ar_addr_q[2+:BANK_SEL_W]]);
-      [DS_STASH_USED_FIRST : DS_STASH_USED_LAST]:
-      if (DUAL_STACK) read_value = DATA_W'(stash_used_q[ar_addr_q[2+:BANK_SEL_W]]);
-      default: ;
-    endcase
+    read_value |= {DATA_W{read_select_q.id}} & ID_VALUE;
+    read_value |= {DATA_W{read_select_q.version}} & VERSION_VALUE;
+    read_value |= {DATA_W{read_select_q.status}} & status_value;
+    read_value |= {DATA_W{read_select_q.error}} & DATA_W'(error_q);
+    read_value |= {DATA_W{read_select_q.irq_status}} & DATA_W'(irq_status_q);
+    read_value |= {DATA_W{read_select_q.irq_enable}} & DATA_W'(irq_enable_q);
+    read_value |= {DATA_W{read_select_q.len}} & DATA_W'(len_q);
+    read_value |= {DATA_W{read_select_q.family}} & DATA_W'(family_q);
+    read_value |= {DATA_W{read_select_q.nh}} & DATA_W'(nh_q);
+    read_value |= {DATA_W{read_select_q.opcode}} & DATA_W'(opcode_q);
+    read_value |= {DATA_W{read_select_q.tag}} & DATA_W'(tag_q);
+    read_value |= {DATA_W{read_select_q.pop && pop_valid}} & pop_value;
+    for (int i = 0; i < 4; i++) read_value |= {DATA_W{read_select_q.prefix[i]}} & prefix_q[i];
+    for (int s = 0; s < ERR_CODES; s++) begin
+      read_value |= {DATA_W{read_select_q.err_count[s]}} & err_count_q[s];
+    end
+    for (int p = 0; p < POOLS; p++) begin
+      read_value |= {DATA_W{read_select_q.high_water[p]}} & DATA_W'(pool_high_water_q[p]);
+      read_value |= {DATA_W{read_select_q.words_used[p]}} & DATA_W'(pool_words_used_q[p]);
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      read_value |= {DATA_W{read_select_q.bank_entries[b]}} & DATA_W'(bank_entries_q[b]);
+      read_value |= {DATA_W{read_select_q.stash_used[b]}} & DATA_W'(stash_used_q[b]);
+    end
   end
 
 endmodule
