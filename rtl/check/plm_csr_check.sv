@@ -33,7 +33,11 @@ module plm_csr_check #(
     input logic [$clog2(FIFO_DEPTH+1)-1:0] cmd_count,
     input logic [$clog2(FIFO_DEPTH+1)-1:0] cpl_level,
     input logic [               IRQ_W-1:0] irq_status_q,
-    input logic [               IRQ_W-1:0] irq_enable_q
+    input logic [               IRQ_W-1:0] irq_enable_q,
+    input logic                            read_selected,
+    input logic                            read_select_onehot,
+    input logic                            write_selected,
+    input logic                            write_select_onehot
 );
 
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
@@ -66,6 +70,13 @@ module plm_csr_check #(
     return offset >= 32'h280 && offset <= 32'h2F0;
   endfunction
 
+  // Offsets a write can change
+  function automatic logic writable(input logic [ADDR_W-1:0] addr);
+    int unsigned offset;
+    offset = 32'(addr);
+    return offset inside {32'h00C, 32'h010, 32'h014} || (offset >= 32'h020 && offset <= 32'h044);
+  endfunction
+
   logic aw_fire;
   logic w_fire;
   logic b_fire;
@@ -80,6 +91,7 @@ module plm_csr_check #(
   logic rvalid_q;
   logic b_new;
   logic r_new;
+  logic read_has_value;
 
   assign aw_fire = s_axi_awvalid && s_axi_awready;
   assign w_fire  = s_axi_wvalid && s_axi_wready;
@@ -113,6 +125,8 @@ module plm_csr_check #(
     if (aw_fire) write_addr_q <= {s_axi_awaddr[ADDR_W-1:2], 2'b00};
     if (ar_fire) read_addr_q <= {s_axi_araddr[ADDR_W-1:2], 2'b00};
   end
+
+  assign read_has_value = in_map(read_addr_q) && read_addr_q != CMD_PUSH;
 
   default clocking @(posedge clk);
   endclocking
@@ -217,6 +231,17 @@ module plm_csr_check #(
       cmd_count
   ) == FULL |-> irq_status_q[PUSH_ERROR]);
 
+  // Registered decodes agree with the map. A read of CMD_PUSH selects nothing
+  // because the register is write only.
+  a_read_select_onehot :
+  assert property (ar_open_q != 0 |-> read_select_onehot);
+  a_read_select_map :
+  assert property (ar_open_q != 0 |-> read_selected == read_has_value);
+  a_write_select_onehot :
+  assert property (aw_open_q != 0 |-> write_select_onehot);
+  a_write_select_map :
+  assert property (aw_open_q != 0 |-> write_selected == writable(write_addr_q));
+
   // Interrupt
   a_irq :
   assert property ($past(rst_n) |-> irq == $past(|(irq_status_q & irq_enable_q)));
@@ -230,32 +255,36 @@ bind plm_csr plm_csr_check #(
     .FIFO_DEPTH(FIFO_DEPTH),
     .IRQ_W     (IRQ_W)
 ) u_plm_csr_check (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axi_awvalid(s_axi_awvalid),
-    .s_axi_awready(s_axi_awready),
-    .s_axi_awaddr (s_axi_awaddr),
-    .s_axi_wvalid (s_axi_wvalid),
-    .s_axi_wready (s_axi_wready),
-    .s_axi_wdata  (s_axi_wdata),
-    .s_axi_wstrb  (s_axi_wstrb),
-    .s_axi_bvalid (s_axi_bvalid),
-    .s_axi_bready (s_axi_bready),
-    .s_axi_bresp  (s_axi_bresp),
-    .s_axi_arvalid(s_axi_arvalid),
-    .s_axi_arready(s_axi_arready),
-    .s_axi_araddr (s_axi_araddr),
-    .s_axi_rvalid (s_axi_rvalid),
-    .s_axi_rready (s_axi_rready),
-    .s_axi_rdata  (s_axi_rdata),
-    .s_axi_rresp  (s_axi_rresp),
-    .irq          (irq),
-    .cmd_valid    (cmd_valid),
-    .cmd_ready    (cmd_ready),
-    .cpl_valid    (cpl_valid),
-    .cpl_ready    (cpl_ready),
-    .cmd_count    (cmd_count),
-    .cpl_level    (cpl_level),
-    .irq_status_q (irq_status_q),
-    .irq_enable_q (irq_enable_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_axi_awvalid      (s_axi_awvalid),
+    .s_axi_awready      (s_axi_awready),
+    .s_axi_awaddr       (s_axi_awaddr),
+    .s_axi_wvalid       (s_axi_wvalid),
+    .s_axi_wready       (s_axi_wready),
+    .s_axi_wdata        (s_axi_wdata),
+    .s_axi_wstrb        (s_axi_wstrb),
+    .s_axi_bvalid       (s_axi_bvalid),
+    .s_axi_bready       (s_axi_bready),
+    .s_axi_bresp        (s_axi_bresp),
+    .s_axi_arvalid      (s_axi_arvalid),
+    .s_axi_arready      (s_axi_arready),
+    .s_axi_araddr       (s_axi_araddr),
+    .s_axi_rvalid       (s_axi_rvalid),
+    .s_axi_rready       (s_axi_rready),
+    .s_axi_rdata        (s_axi_rdata),
+    .s_axi_rresp        (s_axi_rresp),
+    .irq                (irq),
+    .cmd_valid          (cmd_valid),
+    .cmd_ready          (cmd_ready),
+    .cpl_valid          (cpl_valid),
+    .cpl_ready          (cpl_ready),
+    .cmd_count          (cmd_count),
+    .cpl_level          (cpl_level),
+    .irq_status_q       (irq_status_q),
+    .irq_enable_q       (irq_enable_q),
+    .read_selected      (|read_select_q),
+    .read_select_onehot ($onehot0(read_select_q)),
+    .write_selected     (|write_select_q),
+    .write_select_onehot($onehot0(write_select_q))
 );
