@@ -492,7 +492,7 @@ Register map
      - VERSION
      - RO
      - 0x00010000
-     - [31:16] major, [15:0] minor
+     - [31:16] major, [15:0] minor, release 1.0 in both tops
    * - 0x008
      - STATUS
      - RO

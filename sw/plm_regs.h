@@ -9,6 +9,7 @@
 #define PLM_ID_VALUE                0x504C4D34u
 #define PLM_DS_ID_VALUE             0x504C4D44u
 #define PLM_VERSION                 0x004u
+#define PLM_VERSION_VALUE           0x00010000u
 #define PLM_VERSION_MAJOR_SHIFT     16u
 #define PLM_VERSION_MAJOR_MASK      0xFFFF0000u
 #define PLM_VERSION_MINOR_SHIFT     0u

@@ -8,6 +8,7 @@ module tb_csr #(
   localparam int unsigned BANKS = DUAL_STACK ? DS_BANK_COUNT : V4_BANKS;
   localparam int unsigned POOLS = DUAL_STACK ? DS_POOLS : V4_POOLS;
   localparam logic [31:0] ID_VALUE = DUAL_STACK ? 32'h504C_4D44 : 32'h504C_4D34;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned FIFO_DEPTH = 16;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -339,7 +340,7 @@ module tb_csr #(
     logic [31:0] data;
     logic [ 1:0] resp;
     expect_read(ID, ID_VALUE);
-    expect_read(VERSION, 32'h0001_0000);
+    expect_read(VERSION, VERSION_VALUE);
     expect_read(STATUS, status_word(1, 0, 0));
     expect_read(ERROR, 0);
     expect_read(IRQ_STATUS, 0);
