@@ -16,6 +16,7 @@ FORMAL_SIM_SRC := \
 	rtl/plm_cand_if.sv \
 	rtl/plm_alloc_if.sv \
 	rtl/plm_mem_if.sv \
+	rtl/plm_keep_reg.sv \
 	rtl/plm_ram.sv \
 	rtl/plm_frontend.sv \
 	rtl/plm_resolver.sv \

@@ -34,15 +34,15 @@ ds_queue_bmc: depth 16
 smtbmc bitwuzla
 
 [script]
-steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-queue: read_slang -G RESULT_DEPTH=32 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_queue: read_slang -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_queue_bmc: read_slang -G HELPERS=0 -G STEADY=1 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+queue: read_slang -G RESULT_DEPTH=32 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_queue: read_slang -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_queue_bmc: read_slang -G HELPERS=0 -G STEADY=1 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
 prep -top plm_holdback_formal
 
 [files]
@@ -51,6 +51,7 @@ formal/plm_formal_pkg.sv
 rtl/plm_pipe_if.sv
 rtl/plm_alloc_if.sv
 rtl/plm_mem_if.sv
+rtl/plm_keep_reg.sv
 rtl/plm_ram.sv
 rtl/plm_allocator_pool.sv
 rtl/plm_allocator.sv

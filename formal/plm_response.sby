@@ -14,9 +14,9 @@ cover: depth 24
 prove_ds: mode prove
 prove_ds: depth 4
 cover_ds: mode cover
-cover_ds: depth 36
+cover_ds: depth 40
 bmc_ds: mode bmc
-bmc_ds: depth 32
+bmc_ds: depth 36
 
 [engines]
 smtbmc bitwuzla

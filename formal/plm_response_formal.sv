@@ -21,11 +21,11 @@ module plm_response_formal
 );
 
   // Counted cycles of the interface specification, not taken from the schedule
-  localparam int unsigned LATENCY = DUAL_STACK ? 28 : 17;
+  localparam int unsigned LATENCY = DUAL_STACK ? 32 : 20;
   localparam int unsigned PUSH = st_push(DUAL_STACK);
   localparam int unsigned RESOLVE = st_resolve(DUAL_STACK);
   localparam int unsigned MAX_IN_FLIGHT = LATENCY;
-  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned COUNT_W = 6;
   localparam int unsigned PUSH_POS = PUSH - 1;
 
   plm_pipe_if pipe ();
