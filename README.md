@@ -57,10 +57,12 @@ core's command stream.
 - plm_v4: a 32-bit key. plm_ds: a 128-bit key and a family bit, with the
   IPv4 address in bits 127 to 96. Both have a 24-bit tag, 20-bit next hop
   and 8-bit matched length.
-- Three lookups accepted in every four cycles; the fourth is the update slot.
-- Fixed latency, the same for every key and table: 16 cycles in plm_v4 and
-  27 in plm_ds with response ready held high, 17 and 28 counted cycles
-  (response ready high or no response waiting) under any backpressure. Only
+- Three lookups accepted in every four cycles, the fourth being the update
+  slot (`make test`, throughput, updates_full_rate and ds_full_rate).
+- Fixed latency, the same for every key and table: 19 cycles in plm_v4 and
+  31 in plm_ds with response ready held high, 20 and 32 counted cycles
+  (response ready high or no response waiting) under any backpressure
+  (`make test`, latency, freeze_sweep, ds_latency and ds_freeze_sweep). Only
   a refused response freezes the pipeline, so a sink may wait for valid
   before it raises ready.
 - Insert, delete and modify of IPv4 /0 to /32 and IPv6 /0 to /128 while
@@ -148,14 +150,16 @@ above. `make test-load`, `make test-ds-load`, `make model`, `make synth`,
 ## Measured results
 
 Figures from `make test`, `make formal` and `make mutants` are from the CI
-run of the current RTL. The others were measured as stated.
+run of the current RTL, except the latency and lookup rate rows, which come
+from the named tests run alone on the RAM read pipeline. The others were
+measured as stated.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Latency, plm_v4, every lookup | at most 20, maximum equal to minimum | 17 counted cycles, minimum 17 and maximum 17 under random backpressure; 16 cycles with `resp_ready` held high; 17 with a sink that waits for valid | `make test` (latency, throughput, sink_waits) |
-| Latency, plm_ds, both families | at most 36, maximum equal to minimum | 28 counted cycles for every IPv4, IPv6 and mixed response under random backpressure; 27 cycles with `resp_ready` held high | `make test` (ds_latency, v6_mixed) |
-| Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds | `make test` (updates_full_rate, ds_full_rate) |
-| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.60 M (plm_v4) and 6.58 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
+| Latency, plm_v4, every lookup | at most 20, maximum equal to minimum | 20 counted cycles, minimum 20 and maximum 20 under random backpressure, under every freeze of the sweep and in the publish test. 19 cycles with `resp_ready` held high. 20 counted cycles with a sink that waits for valid | `make test` (latency, throughput, sink_waits, freeze_sweep, publish_freeze) |
+| Latency, plm_ds, both families | at most 36, maximum equal to minimum | 32 counted cycles for every IPv4, IPv6 and mixed response under random backpressure, under every freeze of the sweep and in the publish test. 31 cycles with `resp_ready` held high | `make test` (ds_latency, ds_freeze_sweep, ds_publish_freeze) |
+| Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds. 0.7500 per cycle also in the throughput test | `make test` (updates_full_rate, throughput, ds_full_rate) |
+| Updates per second on the generated stream | at least 1 M at 425 MHz | 6.34 M (plm_v4) and 5.98 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
 | Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete. The worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
