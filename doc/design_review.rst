@@ -8,6 +8,13 @@ only faults shown by a failing case. The table keeps each fault, how the plan
 was changed and what covers it now. A test marked "not yet" is missing and is
 listed in the README's known issues.
 
+The RAM read pipeline (registered requests and outputs per row group, a new
+schedule for both variants, and an advance copy per unit) changed the plan
+and was reviewed the same way by a reviewer who had no part in it. The review
+ran while the new RAM wrapper was being drafted, and its faults were fixed
+before the stage units moved to the new latencies. Its rows are marked at
+the end of the table.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 30 32
@@ -240,4 +247,80 @@ counts out of the QL1 bucket.
        pool.
      - ``ds_axi`` reads every pool register; the starting values are not
        checked against the document by any test
-
+   * - RAM read pipeline: a latency-3 RAM returns a slot read three
+       advances after its slot. The access unit went idle on the return and
+       registered the next access one advance later, so a read followed by an
+       access to the same RAM missed the next slot. A 60-entry bucket copy
+       grew from 62 to 82 slots and the worst delete with five merges passed
+       96.
+     - serious
+     - An idle plm_update_access hands an access for a latency-3 RAM straight
+       to the RAM's slot port, whose request register takes it in the slot.
+       The allocator pools already set their next access on the return.
+     - ``slot_table``, ``merge_budget``, ``v6_ql1_worst`` and
+       ``v6_merge_budget``, worst row 59.75 of 96 slots
+   * - RAM read pipeline: Yosys merges flops with the same inputs, so the
+       advance and phase copies of the units and the request registers of
+       the row groups would collapse into one register each in a flat
+       synthesis, which is the fanout the change removes.
+     - serious
+     - Every such copy is a plm_keep_reg, whose hierarchy synthesis keeps,
+       and the request and held registers of a group load only when the
+       group is addressed.
+     - a Yosys run of the front end with three unit copies keeps every copy;
+       no make target counts the copies of a full synthesis yet
+   * - RAM read pipeline: the phase copies counted on their own. A copy that
+       left reset one edge later than the front end's would run one phase
+       behind for good, and its RAM would serve the slot in a cycle that holds
+       a lookup.
+     - minor
+     - The front end computes the next phase and the update engine the next
+       initialization flag, and every copy loads these terms as the advance
+       copies load the output-ready term.
+     - ``plm_pipe_copy_check`` in every top-level test asserts that all
+       advance, phase and initialization copies equal the front end's.
+       Every copy still takes its reset straight from ``rst_n``, which is
+       a known issue for layout
+   * - RAM read pipeline: a bank returns its buckets two advances after the
+       slot, when a lookup may already sit in the compare stage, so the
+       bank unit waited about four advances for a free stash compare.
+     - minor
+     - The bank takes the stash answer of the update query while the slot
+       bubble sits in its compare stage and holds it for the following
+       advance.
+     - ``unit_bank`` run ``small_busy`` (a lookup in every cycle but the
+       slot) fails on any advance spent waiting for the stash answer
+   * - RAM read pipeline: latency 2 let one issue flop drive every row of a
+       RAM, and one advance register drove the re-read select of every row
+       group, which two designers would build differently.
+     - minor
+     - A register may drive at most 64 macros directly, so larger RAMs take
+       latency 3. Each row group keeps its own advance copy, loaded from the
+       output-ready term, and groups hold 8 rows.
+     - ``unit_ram`` with several row groups at latency 2 and 3; the layout
+       of the full-size result RAM is not yet routed (known issue)
+   * - RAM read pipeline: the latency rule read "above 32 rows" in the text
+       and "above 64 rows" in the package, and the private RAMs of the update
+       side were not covered by it.
+     - minor
+     - One table in the architecture document lists every RAM of both
+       variants with its macros, groups, latency and issue stage, and
+       plm_ram refuses a latency below the size rule at elaboration.
+     - ``make lint`` and ``make elab`` of both full-size tops
+   * - RAM read pipeline: the top-level tests build plm_ram as flops, and the
+       RAM unit test had at most four rows, so the re-read, the request
+       registers and the final select never met a freeze and a slot access
+       together in the tiled form.
+     - minor
+     - The RAM unit test runs the tiled form with three to five row groups
+       at latency 2 and 3, with random freezes, writes and reads of one word
+       one and four advances apart, and resets with accesses in flight.
+     - ``unit_ram``; a top-level run with the macro model is not yet in the
+       suite
+   * - RAM read pipeline: the interface, architecture and protocol documents
+       and the pipeline model still gave the old stages and latencies.
+     - minor
+     - Updated with the change, and the pipeline model takes reads and
+       writes of latency-3 RAMs through the request register.
+     - ``latency`` and ``ds_latency`` against the interface figures;
+       ``make model``
