@@ -82,7 +82,7 @@ Checks
      - every response carries the tag of the oldest lookup in flight, and
        none arrives with no lookup in flight
    * - latency
-     - exactly 17 counted cycles (``resp_ready`` high or ``resp_valid`` low)
+     - exactly 20 counted cycles (``resp_ready`` high or ``resp_valid`` low)
        from acceptance to response, both counted
    * - update slot
      - ``req_ready`` high only in cycles that follow a counted cycle,
@@ -445,6 +445,20 @@ non-zero exit on the first fatal error or at its end if any check failed.
        sees ``resp_valid`` and drops it after the transfer, from reset on: the
        sweep must end, then 1,000 generated routes and 1,000 mixed commands
        with lookups, every response checked and the latency fixed
+   * - freeze_sweep
+     - full
+     - lookups at full rate, with ``resp_ready`` pulled low for 1, 2, 3 and
+       5 cycles starting at every offset from acceptance to the pipeline
+       depth of a chosen lookup, and runs of single-cycle freezes on
+       consecutive cycles. Every answer against the model and every latency
+       checked
+   * - publish_freeze
+     - full
+     - modifies, deletes and inserts of one /24, one /28 and one /12 while
+       lookups of exactly those keys run at full rate under random
+       backpressure. Every answer must be the table before or after the
+       command in flight, and the test counts the frozen lookups that were
+       in flight while a command completed
    * - traffic_independence
      - small
      - one command stream that fills PL2 with 2-node and 1-node arrays until
@@ -493,7 +507,7 @@ which come from ``make test-load``.
    * - fixed latency
      - minimum and maximum counted cycles over every response of the latency
        test, under random backpressure
-     - 17 and 17 (16 cycles with ``resp_ready`` high)
+     - 20 and 20 (19 cycles with ``resp_ready`` high)
    * - lookup rate
      - accepted lookups divided by cycles over 16,000 cycles at full input
        rate with commands running
@@ -868,7 +882,7 @@ Tests
        deletes and modifies with 5 % refused commands, at most 16 commands
        outstanding, lookups at 90 % valid, random ``resp_ready`` and random
        ``BREADY`` and ``RREADY``
-     - every response against the allowed versions, latency of 17 ready
+     - every response against the allowed versions, latency of 20 ready
        cycles for every request, every completion status and tag, no push
        refused, bank and pool registers against the model every 500
        commands, error counters and STATUS_SEEN at the end, every route of
@@ -1171,8 +1185,13 @@ Tests
      - core
      - IPv4 keys alone, IPv6 keys alone and both mixed, each under random
        backpressure and with ``resp_ready`` held high, while commands run.
-       Every response takes 28 counted cycles, and 27 cycles with
+       Every response takes 32 counted cycles, and 31 cycles with
        ``resp_ready`` high
+   * - ``ds_freeze_sweep``, ``ds_publish_freeze``
+     - core
+     - as ``freeze_sweep`` and ``publish_freeze`` of plm_core, with IPv4
+       and IPv6 keys, and a /40, a /56 and an /80 rewritten in the publish
+       test
    * - ``ds_full_rate``
      - core
      - 1,000 routes of each family, then 40,000 cycles with a command
@@ -1227,7 +1246,7 @@ run at one thirty-second of full size.
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Latency is checked as exactly 28 counted cycles for both families, the
+- Latency is checked as exactly 32 counted cycles for both families, the
   value of the Dual-stack core section.
 - The sweep of the core form must end after 131,072 to 131,136 advancing
   cycles, and in the top form the first ``req_ready`` must come that many
@@ -1268,8 +1287,8 @@ seeds of the make fragments), except the two load rows, which come from
      - Measured
    * - fixed latency
      - ``ds_latency``
-     - 28 counted cycles for every response of both families, alone and
-       mixed, under random backpressure, and 27 cycles with ``resp_ready``
+     - 32 counted cycles for every response of both families, alone and
+       mixed, under random backpressure, and 31 cycles with ``resp_ready``
        held high
    * - sweep
      - every core-form test
@@ -1297,7 +1316,7 @@ seeds of the make fragments), except the two load rows, which come from
      - ``v6_mixed``
      - 808 IPv4 and 799 IPv6 routes live at the end, 3,200 commands (10
        already present, 35 not found, 33 bad), 162,847 lookups checked,
-       28 counted cycles for every response behind a sink that waits for
+       32 counted cycles for every response behind a sink that waits for
        valid
    * - load at one eighth of full size
      - ``ds_load`` with ``+TABLE=65536 +V6_TABLE=16384``
