@@ -362,16 +362,21 @@ and the root hash), each a plm_hash_bank with a 16-entry stash in flops.
    * - bank indices, keys, candidates and the rest of the pipeline
      - 12,187
 
+These counts were taken before the RAM read pipeline. Since then a bank
+uses the buckets straight from the output registers of its RAM, so the
+``bucket_q`` and ``hold_q`` rows are gone. By the hierarchy-kept count of the
+next section the flops of the IPv6 banks, the link banks and the root hash
+fell from 68,232 to 53,954 (``make synth-count-banks``).
+
 In the RTL these counts were taken on, every stash entry was compared against
 the full key twice, once for the lookup in the compare stage and once for the
 update side's stash query. With the eight bucket ways this came to 40
 comparators per bank, on 64-bit keys in the IPv6 banks and on 136-bit keys in
 the link banks, about 64,000 XOR gates in all. The bank now has one set (see
 Bank logic with one stash compare). The stash write enables and the pipeline
-enables add one multiplexer per flop. The bucket words are held twice,
-because the bank registers the RAM output in ``bucket_q`` at every advance and
-plm_ram keeps its own copy in ``hold_q`` for the cycle after a read during a
-stall.
+enables add one multiplexer per flop. The bucket words were held twice,
+because the bank registered the RAM output in ``bucket_q`` at every advance and
+plm_ram kept its own copy in ``hold_q`` for a stall.
 
 Run time
 ~~~~~~~~
@@ -684,167 +689,53 @@ address register after global placement (+200 ps) and after global routing
 Place and route of the result RAM
 ---------------------------------
 
-Every large RAM returns its word through the row select of all its macros and
-into the consumer's register in the cycle after the access. The pre-placement
-figures above cannot show what this costs once the macros are spread over the
-die, so ``make pnr-ram`` takes the largest RAM alone through placement and
-routing. The harness ``plm_pnr_ram`` (syn/pnr/) holds one unchanged
-``plm_ram`` built with ``PLM_MACROS``. Its enable, write, address and write
-data are registered at the ports, as the lookup side drives the RAM, and the
-read data goes into a consumer register with a load enable, like the walker's
-``select_word``. The default shape is the result RAM with three 20-bit next
-hops per word, 307,200 x 60 bits in 150 rows of two fakeram7_2048x39 columns
-(300 macros). ``PNR_DEPTH`` and ``PNR_WIDTH`` change it, and the die follows.
+The largest RAM is the plm_ds result RAM, 419,840 words of 60 bits in 205
+rows of two fakeram7_2048x39 columns (410 macros). ``make pnr-ram`` takes it
+alone through the stock OpenROAD flow for ASAP7 with syn/constraints.sdc, at
+latency 3 as the walker builds it. The harness ``plm_pnr_ram`` (syn/pnr/)
+registers the request at its ports as the issue stage does, holds its own
+reset and advance registers as a unit of the core does (the advance loaded
+from a ``ready`` input standing for the output-ready term), and feeds the word
+through the walker's lane select into a register. ``PNR_RAM=pl2`` takes the
+plm_ds PL2 node RAM instead. The depths come from plm_ds_pkg. Each row group
+of plm_ram forms one block of macros in facing pairs (syn/pnr/macro_array.tcl),
+so that the group's request and output registers sit among its own macros.
+The target fails on an unrouted net, a router violation, or a negative setup
+or hold slack at either corner (syn/pnr/check.awk).
 
-The flow is the stock OpenROAD flow for ASAP7 with the settings of ``make
-synth`` and syn/constraints.sdc. It runs through detailed routing and the
-final report, whose parasitics come from RCX extraction. The target then
-prints the worst setup slack at the WC corner and the worst hold slack at the
-BC corner, next to the worst slack between registers and macros, and fails
-when either is negative or missing. The worst paths of the WC and BC corners
-are written to ``6_pnr_paths.rpt`` next to the final report. The target is
-defined in syn/pnr.mk and is not part of CI.
-
-Floorplan
-~~~~~~~~~
-
-Every fakeram7_2048x39 pin is on the left edge of the macro, so the macros are
-placed in pairs that face each other across a channel of standard cells. The
-left macro of a pair is mirrored. The two columns of one RAM row form one
-pair, and the rows follow each other in address order, left to right and then
-bottom to top.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Value
-   * - macro rows
-     - 6, with 25 pairs each
-   * - channel between the pin edges
-     - 12 um
-   * - gap between the backs of two pairs
-     - 4 um
-   * - gap between macro rows
-     - 8 um
-   * - margin to the core edge
-     - 16 um
-   * - die
-     - 1,448.5 x 1,075.6 um (1.56 mm2)
-   * - macro area
-     - 1.02 mm2
-
-The standard cells fill less than 1% of the core, so global placement runs on
-a 512 x 512 bin grid instead of the default, which for this die is 2,048 x
-2,048 and several times slower per iteration.
-
-The fakeram library gives the macro outputs a fixed delay and no drive
-strength, so a long wire from a macro breaks no slew or capacitance limit. The
-flow's design repair leaves such wires alone, and its timing repair does not
-fix them either. After design repair we therefore add repeaters to every wire
-longer than 150 um (syn/pnr/long_wires.tcl).
-
-Row select
-~~~~~~~~~~
-
-``plm_ram`` registers a one-hot row hit at the access (one flop per row, 150
-for the result RAM). Each row's data is ANDed with its own hit bit, and the
-word is the OR of all rows. Each hit flop drives only the gates of its own
-row, so the placer can keep it there, and the OR tree only carries data
-towards the consumer, with no select broadcast. The read still takes one
-cycle.
-
-The obvious select, a mux tree on the registered row number, does not meet
-425 MHz at this size. The time goes to wire, not to the macro or the select
-depth. The table splits its worst path from a macro into the consumer
-register after global placement and design repair (placement parasitics,
-ideal clock).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part of the path
-     - Delay (ps)
-   * - macro clock to output
-     - 218
-   * - 51 repeaters
-     - 2,955
-   * - wire between cells
-     - 1,818
-   * - row select, 9 gates
-     - 645
-   * - setup of the consumer register
-     - 39
-
-The macro at (1,392, 736) um and the consumer register at (725, 373) um are
-1,030 um apart, but the path travels 5,908 um. Every bit of the row number is
-broadcast to mux cells all over the die, and the gates of one path end up far
-from each other. At about 0.8 ps per micron of repeated wire, the path
-crosses the die about four times. The address and enable path into the
-macros has the same problem (-1,687 ps, 1,196 um apart, 4,006 um travelled),
-because the row decode sits at the centre and the chip enable of each row is
-built there.
-
-The two selects compare as follows in the same harness, after global
-placement (without the timing-driven and routability modes) and design
-repair, with repeaters on every wire longer than 150 um in both.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Select
-     - Standard cells after synthesis
-     - Worst setup slack at WC (ps)
-     - TNS (ns)
-   * - row number and mux tree
-     - 18,979
-     - -3,709
-     - -1,940
-   * - one-hot hit and AND-OR (plm_ram)
-     - 8,066
-     - +210
-     - 0
-
-With the one-hot select, the worst path from a macro travels 1,755 um for a
-641 um distance, and the worst path into a macro has +299 ps.
-
-Results
-~~~~~~~
-
-No run of ``make pnr-ram`` has reached detailed routing, so the target has
-not passed. The furthest run went through clock tree synthesis with the
-clock tree stage's timing repair skipped, and its global routing, with the
-repair skipped as well, did not converge. With the propagated clock and
-placement parasitics, the figures are as follows.
+One run has been made, with groups of 16 rows and a single advance register
+for the whole RAM. It was stopped during the clock tree stage's timing repair
+and never reached routing. These are its worst paths after detailed placement
+(WC corner, ideal clock, placement parasitics).
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Slack (ps)
-   * - macro to consumer register, setup at WC
-     - -256
-   * - register or macro to register or macro, setup at WC
-     - -344
-   * - register or macro to register or macro, hold at BC
-     - -355
-   * - consumer register to output port, setup at WC
-     - -1,200
-   * - input port to port register, hold at BC
-     - -2,212
+     - Setup slack (ps)
+   * - advance register through a group's re-read select to a macro address or enable
+     - -2,335
+   * - advance register to a group's request enable
+     - -1,033
+   * - group output register through the final select into the consumer
+     - -966
+   * - reset input to a group's held-read flag
+     - -674
+   * - macro through the row select into the group output register
+     - -235
+   * - consumer register to output port
+     - +731
 
-The worst read path takes 2,031 ps from the macro clock pin to the consumer
-register's input, so it would have 312 ps of slack with an ideal clock. The
-clock reaches that macro 568 ps after the consumer register, and that skew
-makes the slack negative. The enable path into a macro fails the same way,
-since its register is clocked 598 ps after the macro. On the paths we looked
-at, the clock arrives 2.2 to 3.1 ns after the clock port. The port figures
-show this whole insertion delay, because the constraints give the logic
-outside the block an ideal clock. In the core the neighbouring stages hang on
-the same tree, so the port paths of the harness do not describe the RAM.
+Synthesis gave 17,578 cells including the macros, and placement added about
+49,000 buffers for slew, capacitance and long wires. The worst hold slack at
+the BC corner was +4.2 ps. At iteration 240 of the clock tree stage's repair
+the worst setup slack was -1,820 ps with 6,969 failing endpoints.
 
-The next step is the clock tree stage's repair. If the skew cannot be brought
-under the margin, the fallback is a register per group of rows inside
-``plm_ram`` (for example one per macro row of the floorplan) and a second
-cycle that ORs the group registers into the consumer. That adds one read
-cycle to every large RAM, so the lookup schedule grows by one stage.
+The advance register drove the re-read select and the output enables of every
+group, and the flow buffered that net as long chains, about twice the
+straight distance. The RTL now gives every row group its own advance copy,
+loaded from the output-ready term like the copies of the units, halves the
+group to 8 rows (2 x 8 macros), and the harness registers its reset before it
+reaches the array. These changes have not been through a layout run. The path
+from the group output registers into the consumer stays the one to watch,
+because the final select still crosses the array in one cycle.

@@ -25,12 +25,12 @@ export DESIGN_NAME = plm_pnr_ram
 export DESIGN_NICKNAME = plm_pnr_ram_$(PNR_RAM)
 
 export VERILOG_FILES = $(PLM_ROOT)/rtl/plm_pkg.sv $(PLM_ROOT)/rtl/plm_ds_pkg.sv \
-  $(PLM_ROOT)/rtl/plm_ram.sv $(PLM_ROOT)/syn/pnr/plm_pnr_ram.sv
+  $(PLM_ROOT)/rtl/plm_keep_reg.sv $(PLM_ROOT)/rtl/plm_ram.sv $(PLM_ROOT)/syn/pnr/plm_pnr_ram.sv
 
 include $(PLM_ROOT)/syn/asap7_common.mk
 
 # Macro array
-# A row group of the RAM (16 rows) forms one block of PNR_BLOCK_ROWS macro
+# A row group of the RAM (RAM_GROUP_ROWS of plm_pkg) forms one block of PNR_BLOCK_ROWS macro
 # rows, so that its request and output registers sit among its own macros.
 # Within a block the macros stand in facing pairs, the left one mirrored, so
 # that both pin edges open onto one channel of standard cells. Blocks fill the
@@ -43,10 +43,10 @@ export PNR_BACK_GAP = 4
 export PNR_ROW_GAP = 8
 export PNR_BLOCK_GAP = 24
 export PNR_MARGIN = 16
-export PNR_BLOCK_ROWS ?= 4
+export PNR_BLOCK_ROWS ?= 2
 export PNR_BLOCKS_ACROSS
 
-PNR_GROUP_ROWS := 16
+PNR_GROUP_ROWS := $(shell sed -n 's/.*RAM_GROUP_ROWS = \([0-9]*\);.*/\1/p' $(PLM_ROOT)/rtl/plm_pkg.sv)
 PNR_COLS := $(shell echo $$(( ($(PNR_WIDTH) + 38) / 39 )))
 PNR_ROWS := $(shell echo $$(( ($(PNR_DEPTH) + 2047) / 2048 )))
 PNR_GROUPS := $(shell echo $$(( ($(PNR_ROWS) + $(PNR_GROUP_ROWS) - 1) / $(PNR_GROUP_ROWS) )))
