@@ -182,7 +182,7 @@ measured as stated.
 | Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds. 0.7500 per cycle also in the throughput test | `make test` (updates_full_rate, throughput, ds_full_rate) |
 | Updates per second on the generated stream | at least 1 M at 425 MHz | 6.34 M (plm_v4) and 5.98 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
-| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 55.75 (last long prefix under a 60-entry node), 56.00 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 56.75, also after a merging delete. The worst insert of the dual-stack review 50.50 alone and at most 51.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
+| Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 58.00 (last long prefix under a 60-entry node), 58.25 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 59.75, also after a merging delete. The worst insert of the dual-stack review 51.75 alone and at most 52.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
@@ -190,13 +190,13 @@ measured as stated.
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines, 97.6% branches over the 41 top-level tests (25 plm_core, 4 plm_v4, 9 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit. The other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
-| Synthesis, full-size plm_core | | plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
+| Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
-| Result RAM alone after placement and routing, slow corner | at least 0 | missed: no run reached routing. After placement -3,709 ps with a row-number mux select and +210 ps with the one-hot select of plm_ram, after clock tree synthesis (its repair skipped) -256 ps on the read path and -344 ps setup, -355 ps hold over all register paths (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
+| plm_ds result RAM alone (410 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached: the one run, with a single advance register for the RAM and groups of 16 rows, was stopped in clock tree repair at -1,820 ps setup (WC). After detailed placement -2,335 ps (advance to the re-read selects) and -966 ps (group outputs through the final select), hold +4.2 ps (BC). The RTL has since taken an advance copy per group of 8 rows, not yet run (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 14 (12 with a free advance) | `make formal` |
-| Protocol models | no error | IPv4 update protocol 1.77 M and 13.4 M states; IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
+| Protocol models | no error | IPv4 update protocol 1.77 M and 17.6 M states (pipeline model on the new schedule); IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28). The six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches | `make mutants` |
 
 ## Known issues
@@ -205,13 +205,16 @@ measured as stated.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - A depth changed in plm_ds_pkg must also be changed in the dual-stack testbench, because its core form passes its own PL1, PL2 and result depths to plm_core and its occupancy reports carry their own depth list.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
-- The result RAM has not been shown to meet 425 MHz after placement and routing, because no run of `make pnr-ram` has reached detailed routing, and after clock tree synthesis its read path has -256 ps of setup slack because the clock reaches the macros 568 ps after the consumer register. The next step is the clock tree repair, and the fallback is a register per group of rows in plm_ram, which adds one read cycle to every large RAM and one stage to the schedule.
-- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units).
+- The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
+- Every flop takes its synchronous reset straight from the `rst_n` port, so a layout must build a reset tree, which the RTL does not provide (the result RAM harness registers its reset at the port for this reason).
+- The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
+- The top-level tests build every RAM as flops, so the tiled form of plm_ram (row groups, request registers, re-reads in frozen cycles) is shown only by `unit_ram` with the macro model, never with the rest of the design.
+- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
 - No netlist has been simulated up to a lookup, because `make netlist` has never completed, so a synthesis fault or an unknown value that shows only after the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis.
 - Seven cover points of the test plan are hit by no top-level test, so their outcomes are shown only in unit tests or not at all: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths, a cuckoo walk of four moves, and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64. They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux, so the tests of those two units have not been shown to catch a planted fault.
-- Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 14 (12) in plm_ds, shorter than the 28-cycle lookup depth of plm_ds, because the free lists live in the RAMs where induction cannot reach them. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
+- Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 14 (12) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds, because the free lists live in the RAMs where induction cannot reach them. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
 - A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
 - The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
