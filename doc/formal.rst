@@ -124,7 +124,7 @@ request carries that tag, and the request that does is the one we follow.
 Because the tag is free, the proof covers every accepted request in every
 traffic pattern. The wrapper counts the cycles with ``resp_ready`` high from
 the acceptance cycle onward, and the advances after it. The latency it checks
-is the interface figure (17 counted cycles in plm_v4, 28 in plm_ds), written
+is the interface figure (20 counted cycles in plm_v4, 32 in plm_ds), written
 into the wrapper rather than taken from the schedule in plm_pkg, so a wrong
 stage number there fails the proof.
 
@@ -181,7 +181,7 @@ has 2 entries. The result RAM is the smallest size its top class allows, and
 works as follows.
 
 - Lookups are an accept and a retire input. They step only in advancing
-  cycles, retire never passes accept, and at most 17 lookups (plm_v4) or 28
+  cycles, retire never passes accept, and at most 20 lookups (plm_v4) or 32
   (plm_ds) are in flight, the lookup depth in counted cycles. The response
   proof shows that the front end and resolver behave this way.
 - Each requester holds a table of live blocks. The engine model holds three

@@ -46,7 +46,7 @@ module plm_holdback_formal
 
   localparam int unsigned REQUESTERS = DUAL_STACK ? 2 : 1;
   // Lookup depth in counted cycles, the interface figure
-  localparam int unsigned MAX_IN_FLIGHT = DUAL_STACK ? 28 : 17;
+  localparam int unsigned MAX_IN_FLIGHT = DUAL_STACK ? 32 : 20;
   localparam int unsigned DEPTHS[DS_POOLS] = '{
       PL1_DEPTH,
       PL2_DEPTH,
