@@ -207,7 +207,7 @@ RAM read pipeline
 
 A tiled RAM is a column of rows of fakeram7_2048x39 macros (2,048 words per
 row, as many macros side by side as the width needs). The rows are split into
-groups of 16, the last one possibly shorter. Each group has its own output
+groups of 8, the last one possibly shorter. Each group has its own output
 register, which takes the group's word through a one-hot AND-OR select of its
 rows, and the final select ORs the group output registers, each gated by a
 registered group hit. No path runs from a macro output across the array into
@@ -255,49 +255,49 @@ units expect the word in the cycle after the read.
    * - segment prefix and root, plm_v4
      - 64K x 26, 64K x 18
      - 32 x 1 each
-     - 2
+     - 4
      - 2
      - 1
    * - segment prefix and root, plm_ds
      - 128K x 26, 128K x 18
      - 64 x 1 each
-     - 4
+     - 8
      - 2
      - 1
    * - PL1
      - 30,720 (plm_ds 47,104) x 117
      - 15 x 3 (23 x 3)
-     - 1 (2)
+     - 2 (3)
      - 3
      - 3
    * - PL2
      - 157,696 (174,080) x 117
      - 77 x 3 (85 x 3)
-     - 5 (6)
+     - 10 (11)
      - 3
      - 8
    * - PL3, PL4
      - 16,384 and 32,768 x 117
      - 8 x 3, 16 x 3
-     - 1
+     - 1, 2
      - 2
      - 13, 17
    * - QL1
      - 32,768 x 117
      - 16 x 3
-     - 1
+     - 2
      - 2
      - 6
    * - QL2, QL3, QL4
      - 49,152, 65,536 and 98,304 x 117
      - 24 x 3, 32 x 3, 48 x 3
-     - 2, 2, 3
+     - 3, 4, 6
      - 3
      - 10, 15, 20
    * - result
      - 288,768 (419,840) x 60
      - 141 x 2 (205 x 2)
-     - 9 (13)
+     - 18 (26)
      - 3
      - 13 (25)
    * - IPv4 bank sub-tables
@@ -347,8 +347,11 @@ the macro output always belongs to the read that the next advance moves into
 the output register. Writes are never repeated. A frozen cycle changes no RAM
 word, because the update side writes only at an advance edge, so the repeated
 read returns the word of the first access. Each group keeps its row hit for
-the output select, and each RAM keeps its group hits for the final select, in
-flops that step with the same advance.
+the output select and its group hit for the final select. Each group also
+keeps its own advance register, loaded from the output-ready term like the
+copy of every unit, because one register driving the re-read selects and
+output enables of a large RAM cannot reach them all within a cycle. The
+request and held registers of a group load only when the group is addressed.
 
 The request registers, the held addresses and every other register that
 exists only to cut fanout are built from plm_keep_reg, a register in a module
