@@ -178,7 +178,7 @@ module plm_holdback_formal
     );
 
     assign free_granted = {u_mux.free_secondary, !u_mux.free_secondary};
-    assign free_acked = {root_alloc.free_ack, engine_alloc.free_ack};
+    assign free_acked   = {root_alloc.free_ack, engine_alloc.free_ack};
   end else begin : g_engine_only
     assign alloc.alloc_req = engine_alloc.alloc_req;
     assign alloc.alloc_ram = engine_alloc.alloc_ram;
@@ -253,7 +253,8 @@ module plm_holdback_formal
       end
 
       plm_holdback_ram #(
-          .DEPTH(DEPTHS[p])
+          .DEPTH  (DEPTHS[p]),
+          .LATENCY(ram_code_latency(RAM_CODE_W'(p)))
       ) u_ram (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -265,9 +266,9 @@ module plm_holdback_formal
           .port        (ports[p])
       );
     end else begin : g_idle
-      assign ports[p].slot = 1'b0;
+      assign ports[p].slot   = 1'b0;
       assign ports[p].rvalid = 1'b0;
-      assign ports[p].rdata = '0;
+      assign ports[p].rdata  = '0;
     end
   end
 
@@ -405,11 +406,13 @@ module plm_holdback_formal
     always_comb begin
       if (HELPERS && rst_n) begin
         h_alloc_fits :
-        assert (!pending_alloc[r].valid ||
-            class_fits(pending_alloc[r].ram, pending_alloc[r].block_class, POOLS));
+        assert (!pending_alloc[r].valid || class_fits(
+            pending_alloc[r].ram, pending_alloc[r].block_class, POOLS
+        ));
         h_free_fits :
-        assert (!pending_free[r].valid ||
-            class_fits(pending_free[r].ram, pending_free[r].block_class, POOLS));
+        assert (!pending_free[r].valid || class_fits(
+            pending_free[r].ram, pending_free[r].block_class, POOLS
+        ));
       end
     end
 
