@@ -170,10 +170,10 @@ above. `make test-load`, `make test-ds-load`, `make model`, `make synth`,
 
 ## Measured results
 
-Figures from `make test`, `make formal` and `make mutants` are from the CI
-run of the current RTL, except the latency and lookup rate rows, which come
-from the named tests run alone on the RAM read pipeline. The others were
-measured as stated.
+Figures from `make test`, `make mutants` and `make coverage` are from one
+run of the test command on a clean clone of the current RTL, and those of
+`make formal` from its own run after the last change to its harness. The
+others were measured as stated.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -188,7 +188,7 @@ measured as stated.
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | not completed (known issues). At one eighth of full size all 81,920 inserts and 3,276 churn commands succeed, no RAM above 10.4% of its depth | `make test-ds-load` (`DSL_PLUSARGS="+TABLE=65536 +V6_TABLE=16384"` for the reduced run) |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
-| RTL line and branch coverage | 90% | 95.4% lines, 97.6% branches over the 41 top-level tests (25 plm_core, 4 plm_v4, 9 dual-stack core, 3 plm_ds top) | `make coverage` |
+| RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit. The other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
@@ -219,7 +219,7 @@ measured as stated.
 - The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
 - The bound checkers of the bank, expansion, segment, FIFO and register units see only part of their unit's state, so some faults pass them. The segment checker remembers the last write to 64 addresses of each RAM and its slot-read property never applies to the prefix RAM, the bank checker compares the stash only with the buckets that a probe reads, and the register checker takes the interrupt from the IRQ_STATUS and IRQ_ENABLE flops, which restates the line that drives it.
-- The CI command takes longer than the half hour aimed at, 64 minutes 43 seconds and 242 minutes of CPU on an 8-core machine shared with other jobs, so a 2-core machine needs about two hours, at or past the 120-minute CI limit. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
+- The CI command has not been timed on an idle machine or on two cores. On an 8-core machine shared with a layout run and a load run it took 42 minutes and 197 minutes of CPU, so a 2-core machine needs at least about 100 minutes, close to the 120-minute CI limit, and the 8-core time on an idle machine is not known to be under the half hour aimed at. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
 - `make formal` runs twelve proof tasks, about 20 minutes of CPU in all, because every proof has a plm_v4 and a plm_ds task. The two plm_v4 ownership tasks are the longest at about 4 minutes each.
 - The dual-stack core testbench build waits on one large C++ file, because the steps of `v6_merge_budget` share their variables and Verilator keeps them in one function of about 39,000 lines. `v6_same_path` alone runs about 9 minutes.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
