@@ -1322,8 +1322,17 @@ seeds of the make fragments), except the two load rows, which come from
      - ``ds_load`` with ``+TABLE=65536 +V6_TABLE=16384``
      - all 81,920 inserts and 3,276 churn commands ok in 5.0 million
        cycles. High water PL1 8.6, PL2 10.1, result 10.4, PL3 9.8, PL4
-       4.8, QL1 6.2, QL2 7.7, QL3 5.5 and QL4 6.6 percent of depth. The
-       full-size load has not completed
+       4.8, QL1 6.2, QL2 7.7, QL3 5.5 and QL4 6.6 percent of depth
+   * - full-size load
+     - ``make test-ds-load``, on the RTL before the RAM read pipeline, which
+       changed no capacity
+     - all 524,288 IPv4 and 131,072 IPv6 inserts ok (no space, bank full
+       and link full 0) in 40.2 million cycles. High water PL1 53.3, PL2
+       75.6, result 76.5, PL3 66.3, PL4 37.4, QL1 49.7, QL2 61.8, QL3 43.3
+       and QL4 52.1 percent of depth. Largest banks: IPv4 /30 2,435
+       entries, IPv6 /64 857, root hash 16,283, link bank 2 259, every
+       stash empty. The churn phase after it has not been run to its end,
+       and the depths have not yet been set from these figures
    * - run time of the load
      - ``ds_load`` with ``+TABLE=16384 +V6_TABLE=4096`` (one thirty-second
        of full size), on the load build and on the core-form build
