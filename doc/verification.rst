@@ -1331,8 +1331,10 @@ seeds of the make fragments), except the two load rows, which come from
        75.6, result 76.5, PL3 66.3, PL4 37.4, QL1 49.7, QL2 61.8, QL3 43.3
        and QL4 52.1 percent of depth. Largest banks: IPv4 /30 2,435
        entries, IPv6 /64 857, root hash 16,283, link bank 2 259, every
-       stash empty. The churn phase after it has not been run to its end,
-       and the depths have not yet been set from these figures
+       stash empty. Then 13,107 IPv6 routes deleted and inserted again, all
+       26,214 ok, with the same high water. 681,574 commands and 32.0
+       million lookups checked in 42.9 million cycles, 10,872 seconds of
+       CPU. The depths have not yet been set from these figures
    * - run time of the load
      - ``ds_load`` with ``+TABLE=16384 +V6_TABLE=4096`` (one thirty-second
        of full size), on the load build and on the core-form build

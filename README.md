@@ -121,7 +121,7 @@ Test command: `make -k -j$(nproc) -Otarget lint elab test formal mutants coverag
 | `make formal-faults` | the planted faults of `formal/faults.tsv`, each applied to a copy of the sources and run on a bounded proof task or in the formal simulation (outside CI, about 6 minutes) |
 | `make mutant-M07` | one row of the mutant table |
 | `make test-load` | full-size load of 524,288 generated routes with lookups running (about 35 minutes) |
-| `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes on its own build at -O2 (estimated at about 3 hours of one core, never completed at full size) |
+| `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes on its own build at -O2 (about 3 hours of one core) |
 | `make model` | the three Murphi models with rumur from Debian's package (about 20 minutes on 3 threads of a loaded machine) |
 | `make coverage` | line and branch coverage of rtl/*.sv, merged from the runs of every top-level test of `make test`; fails below 90% lines or branches |
 | `make synth` | full-size synthesis of plm_v4 in the OpenROAD flow and slow-corner timing (about 15 minutes); `make synth VARIANT=ds` (or `make synth-ds`) the same for plm_ds (about 2 hours on a loaded machine) |
@@ -186,7 +186,7 @@ others were measured as stated.
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
-| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, none rejected. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. Measured on the RTL before the RAM read pipeline. The churn phase after the load has not been run to its end | `make test-ds-load` |
+| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline | `make test-ds-load` |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit. The other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
@@ -201,7 +201,7 @@ others were measured as stated.
 
 ## Known issues
 
-- The plm_ds RAMs of IPv6 (PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks) keep their planning depths, because they have not yet been set from the full-size load, which accepted all 512K IPv4 and 128K IPv6 routes but left PL4, QL1, QL3 and QL4 about half empty, so the block spends area on RAM it does not need. The churn phase of that load (a tenth of the IPv6 routes deleted and inserted again) has not been run to its end, and the load takes about 3 hours of one core.
+- The plm_ds RAMs of IPv6 (PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks) keep their planning depths, because they have not yet been set from the full-size load, which accepted all 512K IPv4 and 128K IPv6 routes and its churn but left PL4, QL1, QL3 and QL4 about half empty, so the block spends area on RAM it does not need. The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - A depth changed in plm_ds_pkg must also be changed in the dual-stack testbench, because its core form passes its own PL1, PL2 and result depths to plm_core and its occupancy reports carry their own depth list.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
