@@ -5,9 +5,9 @@
 // At latency 2 and 3 the word of a read sits in the output registers for the
 // whole stage LATENCY advances after the issue. Each group keeps its own copy
 // of the advance, loaded from the output-ready term (advance_next) like every
-// unit's copy, so no advance register drives more than one group. In a cycle without advance
-// the macros read the held address again, so the output registers load only at
-// an advance and no second copy of the word is needed. Latency 1 keeps the
+// unit's copy, so no advance register drives more than one group. In a cycle
+// without advance the macros read the held address again, so the output
+// registers load only at an advance and no second copy of the word is needed. Latency 1 keeps the
 // word in a hold register from the cycle after the read until the next read.
 module plm_ram
   import plm_pkg::*;
@@ -152,12 +152,12 @@ module plm_ram
       logic               issue_en;
       logic [LOCAL_W-1:0] issue_local;
 
+      assign issue_local = LOCAL_W'(issue_row);
+
       if (GROUPS > 1) begin : g_split
         assign issue_en = en && (issue_row >> LOCAL_W) == ROW_W'(g);
-        assign issue_local = LOCAL_W'(issue_row);
       end else begin : g_single
         assign issue_en = en;
-        assign issue_local = LOCAL_W'(issue_row);
       end
 
       if (LATENCY == 3) begin : g_request

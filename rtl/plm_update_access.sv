@@ -42,19 +42,12 @@ module plm_update_access
   localparam int unsigned ROOT_DEPTH = 1 << ROOT_ADDR_W;
   localparam int unsigned ROOT = DS_POOLS;
 
+  // RAMs of latency 3, whose slot port registers the request itself
   function automatic logic [ACCESS_RAMS-1:0] registered_rams();
     logic [ACCESS_RAMS-1:0] rams;
     rams = '0;
-    rams[RAM_PL1] = LAT_PL1 == 3;
-    rams[RAM_PL2] = LAT_PL2 == 3;
-    rams[RAM_RESULT] = LAT_RESULT == 3;
-    if (DUAL_STACK) begin
-      rams[RAM_PL3] = LAT_PL3 == 3;
-      rams[RAM_PL4] = LAT_PL4 == 3;
-      rams[RAM_QL1] = LAT_QL1 == 3;
-      rams[RAM_QL2] = LAT_QL2 == 3;
-      rams[RAM_QL3] = LAT_QL3 == 3;
-      rams[RAM_QL4] = LAT_QL4 == 3;
+    for (int code = 0; code < int'(DUAL_STACK ? DS_POOLS : V4_POOLS); code++) begin
+      rams[code] = ram_code_latency(RAM_CODE_W'(code)) == 3;
     end
     return rams;
   endfunction
