@@ -5,6 +5,7 @@ module plm_ds_tb_top;
   import plm_ref_pkg::*;
   import plm_gen_pkg::*;
   import plm_tb_pkg::*;
+  import plm_ds_pkg::*;
 
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
@@ -15,11 +16,9 @@ module plm_ds_tb_top;
   localparam longint COMMAND_TIMEOUT = 2_000_000;
 
   // RAM depths of plm_ds, for the occupancy reports
-  localparam int unsigned PL1_DEPTH = 47104;
-  localparam int unsigned PL2_DEPTH = 174080;
-  localparam int unsigned RESULT_DEPTH = 419840;
   localparam int unsigned POOL_DEPTH[DS_POOLS] = '{
-      PL1_DEPTH, PL2_DEPTH, RESULT_DEPTH, 16384, 32768, 32768, 49152, 65536, 98304
+      DS_PL1_DEPTH, DS_PL2_DEPTH, DS_RESULT_DEPTH, DS_PL3_DEPTH, DS_PL4_DEPTH,
+      DS_QL1_DEPTH, DS_QL2_DEPTH, DS_QL3_DEPTH, DS_QL4_DEPTH
   };
   localparam string POOL_NAME[DS_POOLS] = '{
       "PL1", "PL2", "result", "PL3", "PL4", "QL1", "QL2", "QL3", "QL4"
@@ -103,10 +102,21 @@ module plm_ds_tb_top;
   logic   [DS_BANK_COUNT-1:0][BANK_ENTRIES_W-1:0] bank_entries;
 
   plm_core #(
-      .DUAL_STACK  (1),
-      .PL1_DEPTH   (PL1_DEPTH),
-      .PL2_DEPTH   (PL2_DEPTH),
-      .RESULT_DEPTH(RESULT_DEPTH)
+      .DUAL_STACK     (1),
+      .PL1_DEPTH      (DS_PL1_DEPTH),
+      .PL2_DEPTH      (DS_PL2_DEPTH),
+      .PL3_DEPTH      (DS_PL3_DEPTH),
+      .PL4_DEPTH      (DS_PL4_DEPTH),
+      .QL1_DEPTH      (DS_QL1_DEPTH),
+      .QL2_DEPTH      (DS_QL2_DEPTH),
+      .QL3_DEPTH      (DS_QL3_DEPTH),
+      .QL4_DEPTH      (DS_QL4_DEPTH),
+      .RESULT_DEPTH   (DS_RESULT_DEPTH),
+      .BANK_BUCKETS   (DS_BANK_BUCKETS),
+      .V6_BANK_BUCKETS(DS_V6_BANK_BUCKETS),
+      .ROOT_BUCKETS   (DS_ROOT_BUCKETS),
+      .LINK_BUCKETS   (DS_LINK_BUCKETS),
+      .HOLDBACK_DEPTH (DS_HOLDBACK_DEPTH)
   ) u_core (
       .clk            (clk),
       .rst_n          (rst_n),
