@@ -16,7 +16,7 @@ package plm_ds_pkg;
   localparam int unsigned DS_BANK_BUCKETS = 512;
   localparam int unsigned DS_V6_BANK_BUCKETS = 256;
   localparam int unsigned DS_ROOT_BUCKETS = 4096;
-  localparam int unsigned DS_LINK_BUCKETS = 64;
+  localparam int unsigned DS_LINK_BUCKETS = 256;
 
   localparam int unsigned DS_HOLDBACK_DEPTH = 16;
 
