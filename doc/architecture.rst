@@ -265,39 +265,39 @@ units expect the word in the cycle after the read.
      - 2
      - 1
    * - PL1
-     - 30,720 (plm_ds 47,104) x 117
-     - 15 x 3 (23 x 3)
-     - 2 (3)
+     - 30,720 x 117
+     - 15 x 3
+     - 2
      - 3
      - 3
    * - PL2
-     - 157,696 (174,080) x 117
-     - 77 x 3 (85 x 3)
-     - 10 (11)
+     - 157,696 (159,744) x 117
+     - 77 x 3 (78 x 3)
+     - 10 (10)
      - 3
      - 8
    * - PL3, PL4
-     - 16,384 and 32,768 x 117
-     - 8 x 3, 16 x 3
-     - 1, 2
+     - 14,336 and 16,384 x 117
+     - 7 x 3, 8 x 3
+     - 1, 1
      - 2
      - 13, 17
    * - QL1
-     - 32,768 x 117
-     - 16 x 3
+     - 20,480 x 117
+     - 10 x 3
      - 2
      - 2
      - 6
    * - QL2, QL3, QL4
-     - 49,152, 65,536 and 98,304 x 117
-     - 24 x 3, 32 x 3, 48 x 3
-     - 3, 4, 6
+     - 36,864, 34,816 and 63,488 x 117
+     - 18 x 3, 17 x 3, 31 x 3
+     - 3, 3, 4
      - 3
      - 10, 15, 20
    * - result
-     - 288,768 (419,840) x 60
-     - 141 x 2 (205 x 2)
-     - 18 (26)
+     - 288,768 (387,072) x 60
+     - 141 x 2 (189 x 2)
+     - 18 (24)
      - 3
      - 13 (25)
    * - IPv4 bank sub-tables
@@ -333,7 +333,9 @@ units expect the word in the cycle after the read.
 
 Figures in parentheses are those of plm_ds. The latency of each RAM is a
 constant in plm_pkg, set from the full-size build, so a testbench at reduced
-depth runs the product's schedule. plm_ram refuses at elaboration a latency
+depth runs the product's schedule. QL2 and QL3 hold fewer than 64 macros at
+the plm_ds depths but keep latency 3, because the part-two levels share one
+schedule. plm_ram refuses at elaboration a latency
 below the one its size needs, and a build may set a smaller group size so that
 a reduced-depth testbench still has several groups.
 

@@ -401,31 +401,31 @@ plm_ds build.
      - Default
      - Unit
    * - PL1_DEPTH
-     - 47,104
+     - 30,720
      - nodes
    * - PL2_DEPTH
-     - 174,080
+     - 159,744
      - nodes
    * - PL3_DEPTH
-     - 16,384
+     - 14,336
      - nodes
    * - PL4_DEPTH
-     - 32,768
+     - 16,384
      - nodes
    * - QL1_DEPTH
-     - 32,768
+     - 20,480
      - nodes
    * - QL2_DEPTH
-     - 49,152
+     - 36,864
      - nodes
    * - QL3_DEPTH
-     - 65,536
+     - 34,816
      - nodes
    * - QL4_DEPTH
-     - 98,304
+     - 63,488
      - nodes
    * - RESULT_DEPTH
-     - 419,840
+     - 387,072
      - result words
    * - BANK_BUCKETS
      - 512

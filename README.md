@@ -86,12 +86,15 @@ core's command stream.
   command sequence, never on lookup traffic.
 - Occupancy registers: high-water mark and words in use of every node and
   result RAM, entries of every bank and stash.
-- plm_v4 RAM depths set from its full-size load with 20% headroom (PL1
-  30,720 nodes, PL2 157,696, result 288,768 words, 512 buckets per bank
-  sub-table). plm_ds adds 16,384 PL1 nodes, 16,384 PL2 nodes and 131,072
-  result words to those, and uses planning depths for its own RAMs. The
-  plm_ds depths are set in the package plm_ds_pkg, which the top and the
-  synthesis configuration read.
+- RAM depths set from the full-size loads with 20% headroom, rounded up to
+  whole macro rows. plm_v4: PL1 30,720 nodes, PL2 157,696, result 288,768
+  words, 512 buckets per bank sub-table. plm_ds: PL1 30,720, PL2 159,744,
+  PL3 14,336, PL4 16,384, QL1 20,480, QL2 36,864, QL3 34,816, QL4 63,488,
+  result 387,072. Its banks keep their bucket counts (256 per IPv6 and
+  link sub-table, 4,096 in the root hash), because fewer buckets would
+  either save no macro or hold less than the load used plus 20%. The plm_ds depths
+  are set once, in the package plm_ds_pkg, which the top, its testbench and
+  the synthesis configuration read.
 
 ## Layout
 
@@ -203,7 +206,6 @@ others were measured as stated.
 
 - The plm_ds RAMs of IPv6 (PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks) keep their planning depths, because they have not yet been set from the full-size load, which accepted all 512K IPv4 and 128K IPv6 routes and its churn but left PL4, QL1, QL3 and QL4 about half empty, so the block spends area on RAM it does not need. The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
-- A depth changed in plm_ds_pkg must also be changed in the dual-stack testbench, because its core form passes its own PL1, PL2 and result depths to plm_core and its occupancy reports carry their own depth list.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
 - The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
 - Every flop takes its synchronous reset straight from the `rst_n` port, so a layout must build a reset tree, which the RTL does not provide (the result RAM harness registers its reset at the port for this reason).
