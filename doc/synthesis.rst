@@ -583,8 +583,11 @@ violation or a negative slack at either corner.
 Runs
 ~~~~
 
-The runs and their sizes are as follows. Cells are counted after synthesis,
-macros included.
+The runs and their sizes are as follows, smallest first, in the order of
+``PNR_RUNS``. Cells are counted in the flow's netlist after synthesis, macros
+included. The setup slack is that of the synthesized netlist at the WC corner
+after pre-placement buffering with no wire load, as in ``make synth``, with
+the reset port left out.
 
 .. list-table::
    :header-rows: 1
@@ -593,46 +596,166 @@ macros included.
      - Units
      - Parameters
      - Cells
-   * - ``update_bank_v6``
-     - plm_update_bank, IPv6 group
-     - 16 banks, 64-bit keys, 256 buckets per sub-table
-     - 57,385
-   * - ``update_bank_link``
-     - plm_update_bank, link group
-     - 4 banks, 136-bit keys, 256 buckets per sub-table
-     - 87,810
-   * - ``csr``
-     - plm_csr with its two plm_fifo
-     - ``DUAL_STACK`` set
-     - 24,458
-   * - ``frontend``
-     - plm_frontend and plm_resolver
-     - ``DUAL_STACK`` set
-     - not synthesized
+     - Setup WC before placement (ps)
    * - ``update_root``
      - plm_update_root with its count RAM
-     - count RAM of 4,096 words (4 macros) instead of 32,768
-     - not synthesized
+     - count RAM of 4,096 words (4 macros) instead of 20,480, 64 link buckets
+       per sub-table
+     - 2,706
+     - +1,159
+   * - ``segment``
+     - plm_segment with its prefix and root RAMs
+     - ``DUAL_STACK`` set, 131,072 words per RAM (128 macros)
+     - 5,413
+     - +751
+   * - ``probe_v4``
+     - plm_hash_probe, banks as stand-ins
+     - ``DUAL_STACK`` set, 512 buckets per sub-table
+     - 7,744
+     - +1,328
+   * - ``hash_bank_v4``
+     - plm_hash_bank with its two plm_ram
+     - 32-bit keys, 512 buckets, 16-entry stash (12 macros)
+     - 8,041
+     - +330
+   * - ``frontend``
+     - plm_frontend, plm_resolver with its plm_pipe_copy
+     - ``DUAL_STACK`` set
+     - 8,495
+     - +805
+   * - ``trie_walker``
+     - plm_trie_walker with its four plm_trie_level_ram and the result RAM
+     - ``DUAL_STACK`` set, PL1 to PL4 and result RAMs of 4,096 words (28
+       macros)
+     - 10,329
+     - +539
+   * - ``trie_part2``
+     - plm_trie_part2 with its four plm_trie_level_ram
+     - QL1 to QL4 of 4,096 words (24 macros)
+     - 10,366
+     - +539
    * - ``hash_bank_v6``
      - plm_hash_bank with its two plm_ram
      - 64-bit keys, 256 buckets, 16-entry stash (18 macros)
-     - not synthesized
-   * - ``allocator``
-     - plm_allocator, its nine plm_allocator_pool and plm_alloc_mux
-     - every pool 16,384 words (one state macro each) instead of the plm_ds
-       depths
-     - not synthesized
+     - 12,068
+     - +282
+   * - ``hash_bank_link``
+     - plm_hash_bank with its two plm_ram
+     - 136-bit keys, 64 buckets, 16-entry stash (34 macros)
+     - 22,043
+     - +157
+   * - ``csr``
+     - plm_csr with its two plm_fifo
+     - ``DUAL_STACK`` set
+     - 23,665
+     - +1,174
+   * - ``update_expand``
+     - plm_update_expand with its RAMs
+     - ``DUAL_STACK`` set (82 macros)
+     - 29,901
+     - +958
    * - ``update_bank_v4``
      - plm_update_bank, IPv4 group
      - 8 banks, 32-bit keys, 512 buckets per sub-table
-     - not synthesized
+     - 31,222
+     - +686
+   * - ``update_engine``
+     - plm_update_engine with plm_update_trie and plm_update_access, and a
+       plm_mem_mux on PL1
+     - ``DUAL_STACK`` set, plm_ds depths
+     - 31,467
+     - +508
+   * - ``probe_v6``
+     - plm_hash_probe_v6, banks as stand-ins
+     - 256 IPv6, 4,096 root and 64 link buckets per sub-table
+     - 32,450
+     - +1,110
+   * - ``allocator``
+     - plm_allocator, its nine plm_allocator_pool and plm_alloc_mux
+     - every pool 16,384 words instead of the plm_ds depths (7 state macros)
+     - 34,717
+     - +628
+   * - ``update_bank_v6``
+     - plm_update_bank, IPv6 group
+     - 16 banks, 64-bit keys, 256 buckets per sub-table
+     - 57,106
+     - +641
+   * - ``update_bank_link``
+     - plm_update_bank, link group
+     - 4 banks, 136-bit keys, 64 buckets per sub-table
+     - 76,130
+     - +718
 
-The depths are cut only where the RAM is not what the run is about. No run
-holds plm_segment, the trie units (plm_trie_walker, plm_trie_level,
-plm_trie_level_ram, plm_trie_part2), the probes (plm_hash_probe,
-plm_hash_probe_v6), plm_update_engine, plm_update_trie with
-plm_update_trie_plan and plm_update_trie_blocks, plm_update_access,
-plm_update_bucket, plm_update_expand or plm_mem_mux.
+The depths are cut only where the RAM is not what the run is about. The
+segment, plm_update_expand and the hash banks keep their plm_ds depths. The
+walker's PL1 to PL4 and result RAMs and the part-two QL1 to QL4 RAMs are
+4,096 words (two macro rows) each, the count RAM of plm_update_root is 4,096
+words instead of 20,480, and every allocator pool is 16,384 words. The
+full-size result and PL2 RAMs are taken alone by ``make pnr-ram`` (below).
+plm_update_engine has no RAM of its own, so its run keeps the plm_ds depths,
+which set only its address widths.
+
+The probe runs hold the pipeline stages of plm_hash_probe and
+plm_hash_probe_v6 without their banks, which are in the hash_bank runs. For
+these two runs unit.mk builds syn/pnr/plm_hash_bank_stand_in.sv in place of
+plm_hash_bank. The stand-in has the same name, parameters and ports, registers
+the issue and compare inputs, and drives hit and data from registers, so every
+probe register that feeds a bank stays in the netlist. A probe path into or
+out of a bank therefore ends or starts at a register, where the real bank has
+its RAM inputs and its compare and select logic. Those paths are timed in the
+hash_bank runs, at their ports. The bank slot ports and stashes lead nowhere
+in a probe run and are tied off in its top.
+
+The worst path of every hash_bank run goes from ``compare_key`` through the
+stash compare to ``stash_query_data``, port to port, so it carries both port
+delays. ``update_bank_v6`` and ``update_bank_link`` are above the 40,000 cells
+that route in about an hour. plm_update_bank has no RAM whose depth could be
+cut, and a smaller bank count would leave part of the group's bank select out
+of the run, so both runs are kept whole.
+
+Every module of plm_v4 and plm_ds other than the tops (plm_v4, plm_ds and
+plm_core) is in at least one run. The units of plm_v4 are the same modules
+with ``DUAL_STACK`` clear, and the runs take the wider plm_ds form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Runs
+   * - plm_frontend, plm_resolver, plm_pipe_copy
+     - ``frontend``
+   * - plm_csr, plm_fifo
+     - ``csr``
+   * - plm_segment
+     - ``segment``
+   * - plm_trie_walker
+     - ``trie_walker``
+   * - plm_trie_level_ram, plm_trie_level
+     - ``trie_walker``, ``trie_part2``
+   * - plm_trie_part2
+     - ``trie_part2``
+   * - plm_hash_bank
+     - ``hash_bank_v4``, ``hash_bank_v6``, ``hash_bank_link``
+   * - plm_hash_probe
+     - ``probe_v4``
+   * - plm_hash_probe_v6
+     - ``probe_v6``
+   * - plm_update_engine, plm_update_access, plm_update_trie,
+       plm_update_trie_plan, plm_update_trie_blocks, plm_update_bucket,
+       plm_mem_mux
+     - ``update_engine``
+   * - plm_update_expand
+     - ``update_expand``
+   * - plm_update_bank
+     - ``update_bank_v4``, ``update_bank_v6``, ``update_bank_link``
+   * - plm_update_root
+     - ``update_root``
+   * - plm_allocator, plm_allocator_pool, plm_alloc_mux
+     - ``allocator``
+   * - plm_ram
+     - every run with a RAM
+   * - plm_keep_reg
+     - every run with a RAM, and ``frontend``
 
 Results
 ~~~~~~~

@@ -1,5 +1,7 @@
 # Place and route in the OpenROAD flow, outside CI
-PNR_RUNS ?= update_bank_v6 update_bank_link csr frontend hash_bank_v6 update_root allocator update_bank_v4
+PNR_RUNS ?= update_root segment probe_v4 hash_bank_v4 frontend trie_walker trie_part2 \
+  hash_bank_v6 hash_bank_link csr update_expand update_bank_v4 update_engine probe_v6 allocator \
+  update_bank_v6 update_bank_link
 PNR_CORES ?= 3
 PNR_UNIT_WORK = $(CURDIR)/$(BUILD)/pnr_unit/$*
 PNR_UNIT_REPORTS = $(PNR_UNIT_WORK)/reports/asap7/$*/base

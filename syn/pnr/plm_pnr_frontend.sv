@@ -1,5 +1,6 @@
 // plm_frontend and plm_resolver with flat ports, for place and route of the
-// two ends of the lookup pipeline
+// two ends of the lookup pipeline. The resolver steps with its own
+// plm_pipe_copy, as in the core.
 module plm_pnr_frontend
   import plm_pkg::*;
 #(
@@ -18,9 +19,12 @@ module plm_pnr_frontend
     output logic                   resp_hit,
     output logic       [ NH_W-1:0] resp_nh,
     output logic       [LEN_W-1:0] resp_len,
+    output logic                   output_ready,
+    output logic       [      1:0] next_phase,
     output logic                   advance,
     output logic       [      1:0] phase,
     input  logic                   init_busy,
+    input  logic                   init_next,
     output logic       [SEQ_W-1:0] accept_count,
     output logic       [SEQ_W-1:0] retire_count,
     output lookup_t                stage1,
@@ -32,17 +36,20 @@ module plm_pnr_frontend
 );
 
   plm_pipe_if pipe ();
+  plm_pipe_if resolver_pipe ();
   plm_lookup_if lookup ();
   plm_cand_if seg_cand_port ();
   plm_cand_if trie_cand_port ();
   plm_cand_if hash_cand_port ();
   plm_cand_if v6_cand_port ();
 
+  assign output_ready = pipe.output_ready;
+  assign next_phase = pipe.next_phase;
   assign advance = pipe.advance;
   assign phase = pipe.phase;
   assign pipe.init_busy = init_busy;
   assign accept_count = pipe.accept_count;
-  assign retire_count = pipe.retire_count;
+  assign retire_count = resolver_pipe.retire_count;
   assign stage1 = lookup.stage1;
   assign hashes2 = lookup.hashes2;
   assign seg_cand_port.cand = seg_cand;
@@ -64,12 +71,21 @@ module plm_pnr_frontend
       .lookup    (lookup)
   );
 
+  plm_pipe_copy u_pipe_copy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .output_ready(pipe.output_ready),
+      .next_phase  (pipe.next_phase),
+      .init_next   (init_next),
+      .pipe        (resolver_pipe)
+  );
+
   plm_resolver #(
       .DUAL_STACK(DUAL_STACK)
   ) u_resolver (
       .clk       (clk),
       .rst_n     (rst_n),
-      .pipe      (pipe),
+      .pipe      (resolver_pipe),
       .lookup    (lookup),
       .seg_cand  (seg_cand_port),
       .trie_cand (trie_cand_port),

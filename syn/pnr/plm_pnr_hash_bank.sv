@@ -11,6 +11,7 @@ module plm_pnr_hash_bank
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 output_ready,
     input  logic                                 advance,
     input  logic [            1:0]               phase,
     input  logic                                 init_busy,
@@ -26,6 +27,7 @@ module plm_pnr_hash_bank
     output logic [            1:0]               sub_rvalid,
     output logic [            1:0][BUCKET_W-1:0] sub_rdata,
     input  logic [   KEY_BITS-1:0]               stash_query_key,
+    output logic                                 stash_query_valid,
     output logic                                 stash_query_hit,
     output logic [STASH_IDX_W-1:0]               stash_query_index,
     output logic [  DATA_BITS-1:0]               stash_query_data,
@@ -51,6 +53,7 @@ module plm_pnr_hash_bank
       .DATA_BITS(DATA_BITS)
   ) stash ();
 
+  assign pipe.output_ready = output_ready;
   assign pipe.advance = advance;
   assign pipe.phase = phase;
   assign pipe.init_busy = init_busy;
@@ -66,6 +69,7 @@ module plm_pnr_hash_bank
   end
 
   assign stash.query_key = stash_query_key;
+  assign stash_query_valid = stash.query_valid;
   assign stash_query_hit = stash.query_hit;
   assign stash_query_index = stash.query_index;
   assign stash_query_data = stash.query_data;

@@ -35,6 +35,7 @@ module plm_pnr_update_bank
     input  logic [      PORTS-1:0]                  port_rvalid,
     input  logic [            1:0][   BUCKET_W-1:0] sub_rdata,
     output logic [   KEY_BITS-1:0]                  stash_query_key,
+    input  logic [      BANKS-1:0]                  stash_query_valid,
     input  logic [      BANKS-1:0]                  stash_query_hit,
     input  logic [      BANKS-1:0][STASH_IDX_W-1:0] stash_query_index,
     input  logic [      BANKS-1:0][  DATA_BITS-1:0] stash_query_data,
@@ -99,6 +100,7 @@ module plm_pnr_update_bank
   // Stash ports
   // Every stash gets the same query key and write entry, so bank 0 stands for all
   for (genvar b = 0; b < BANKS; b++) begin : g_stash
+    assign stash[b].query_valid = stash_query_valid[b];
     assign stash[b].query_hit = stash_query_hit[b];
     assign stash[b].query_index = stash_query_index[b];
     assign stash[b].query_data = stash_query_data[b];

@@ -9,6 +9,7 @@ module plm_pnr_update_root
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      output_ready,
     input  logic                      advance,
     input  logic    [            1:0] phase,
     input  logic                      init_busy,
@@ -82,6 +83,7 @@ module plm_pnr_update_root
   ) ql1_port ();
   plm_alloc_if alloc ();
 
+  assign pipe.output_ready = output_ready;
   assign pipe.advance = advance;
   assign pipe.phase = phase;
   assign pipe.init_busy = init_busy;

@@ -10,7 +10,7 @@ export VERILOG_TOP_PARAMS = GROUP 1 BANKS 16 KEY_BITS 64 DATA_BITS 20 BANK_BUCKE
 endif
 ifeq ($(PNR_RUN),update_bank_link)
 export DESIGN_NAME = plm_pnr_update_bank
-export VERILOG_TOP_PARAMS = GROUP 3 BANKS 4 KEY_BITS 136 DATA_BITS 20 BANK_BUCKETS 256
+export VERILOG_TOP_PARAMS = GROUP 3 BANKS 4 KEY_BITS 136 DATA_BITS 20 BANK_BUCKETS 64
 endif
 ifeq ($(PNR_RUN),update_bank_v4)
 export DESIGN_NAME = plm_pnr_update_bank
@@ -30,11 +30,45 @@ export VERILOG_TOP_PARAMS = KEY_BITS 64 DATA_BITS 20 BUCKETS 256 ISSUE_STAGE 9
 endif
 ifeq ($(PNR_RUN),update_root)
 export DESIGN_NAME = plm_pnr_update_root
-export VERILOG_TOP_PARAMS = QL1_DEPTH 4096 LINK_BUCKETS 256
+export VERILOG_TOP_PARAMS = QL1_DEPTH 4096 LINK_BUCKETS 64
 endif
 ifeq ($(PNR_RUN),allocator)
 export DESIGN_NAME = plm_pnr_allocator
 export VERILOG_TOP_PARAMS = POOL_DEPTH 16384 HOLDBACK_DEPTH 16
+endif
+ifeq ($(PNR_RUN),segment)
+export DESIGN_NAME = plm_pnr_segment
+endif
+ifeq ($(PNR_RUN),trie_walker)
+export DESIGN_NAME = plm_pnr_trie_walker
+export VERILOG_TOP_PARAMS = PL1_DEPTH 4096 PL2_DEPTH 4096 PL3_DEPTH 4096 PL4_DEPTH 4096 \
+  RESULT_DEPTH 4096
+endif
+ifeq ($(PNR_RUN),trie_part2)
+export DESIGN_NAME = plm_pnr_trie_part2
+export VERILOG_TOP_PARAMS = QL1_DEPTH 4096 QL2_DEPTH 4096 QL3_DEPTH 4096 QL4_DEPTH 4096
+endif
+ifeq ($(PNR_RUN),probe_v4)
+export DESIGN_NAME = plm_pnr_probe_v4
+PNR_BANK_STAND_IN = 1
+endif
+ifeq ($(PNR_RUN),probe_v6)
+export DESIGN_NAME = plm_pnr_probe_v6
+PNR_BANK_STAND_IN = 1
+endif
+ifeq ($(PNR_RUN),hash_bank_v4)
+export DESIGN_NAME = plm_pnr_hash_bank
+export VERILOG_TOP_PARAMS = KEY_BITS 32 DATA_BITS 20 BUCKETS 512 ISSUE_STAGE 7
+endif
+ifeq ($(PNR_RUN),hash_bank_link)
+export DESIGN_NAME = plm_pnr_hash_bank
+export VERILOG_TOP_PARAMS = KEY_BITS 136 DATA_BITS 20 BUCKETS 64 ISSUE_STAGE 7
+endif
+ifeq ($(PNR_RUN),update_engine)
+export DESIGN_NAME = plm_pnr_update_engine
+endif
+ifeq ($(PNR_RUN),update_expand)
+export DESIGN_NAME = plm_pnr_update_expand
 endif
 
 ifeq ($(DESIGN_NAME),)
@@ -42,8 +76,15 @@ $(error PNR_RUN $(PNR_RUN) is not a unit run)
 endif
 
 export DESIGN_NICKNAME = $(PNR_RUN)
-export VERILOG_FILES = $(addprefix $(PLM_ROOT)/,$(shell cat $(PLM_ROOT)/rtl/plm_ds.f)) \
-  $(wildcard $(PLM_ROOT)/syn/pnr/$(DESIGN_NAME).sv)
+PNR_RTL = $(addprefix $(PLM_ROOT)/,$(shell cat $(PLM_ROOT)/rtl/plm_ds.f))
+
+# The probe runs take the bank stand-in in place of plm_hash_bank
+ifeq ($(PNR_BANK_STAND_IN),1)
+PNR_RTL := $(filter-out %/rtl/plm_hash_bank.sv,$(PNR_RTL)) \
+  $(PLM_ROOT)/syn/pnr/plm_hash_bank_stand_in.sv
+endif
+
+export VERILOG_FILES = $(PNR_RTL) $(wildcard $(PLM_ROOT)/syn/pnr/$(DESIGN_NAME).sv)
 
 include $(PLM_ROOT)/syn/asap7_common.mk
 
