@@ -599,8 +599,7 @@ the reset port left out.
      - Setup WC before placement (ps)
    * - ``update_root``
      - plm_update_root with its count RAM
-     - count RAM of 4,096 words (4 macros) instead of 20,480, 64 link buckets
-       per sub-table
+     - count RAM of 4,096 words (4 macros) instead of 20,480
      - 2,706
      - +1,159
    * - ``segment``
@@ -641,9 +640,9 @@ the reset port left out.
      - +282
    * - ``hash_bank_link``
      - plm_hash_bank with its two plm_ram
-     - 136-bit keys, 64 buckets, 16-entry stash (34 macros)
-     - 22,043
-     - +157
+     - 136-bit keys, 256 buckets, 16-entry stash (34 macros)
+     - 22,043 (64 buckets)
+     - +157 (64 buckets)
    * - ``csr``
      - plm_csr with its two plm_fifo
      - ``DUAL_STACK`` set
@@ -667,7 +666,7 @@ the reset port left out.
      - +508
    * - ``probe_v6``
      - plm_hash_probe_v6, banks as stand-ins
-     - 256 IPv6, 4,096 root and 64 link buckets per sub-table
+     - 256 IPv6, 4,096 root and 256 link buckets per sub-table
      - 32,450
      - +1,110
    * - ``allocator``
@@ -682,9 +681,14 @@ the reset port left out.
      - +641
    * - ``update_bank_link``
      - plm_update_bank, link group
-     - 4 banks, 136-bit keys, 64 buckets per sub-table
-     - 76,130
-     - +718
+     - 4 banks, 136-bit keys, 256 buckets per sub-table
+     - 76,130 (64 buckets)
+     - +718 (64 buckets)
+
+The link runs were synthesized with 64 buckets per sub-table, before the
+link banks went back to 256, and their figures are marked so. The
+``update_root`` and ``probe_v6`` figures with 64 link buckets differ from
+those at 256 only in address widths.
 
 The depths are cut only where the RAM is not what the run is about. The
 segment, plm_update_expand and the hash banks keep their plm_ds depths. The

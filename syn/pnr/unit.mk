@@ -10,7 +10,7 @@ export VERILOG_TOP_PARAMS = GROUP 1 BANKS 16 KEY_BITS 64 DATA_BITS 20 BANK_BUCKE
 endif
 ifeq ($(PNR_RUN),update_bank_link)
 export DESIGN_NAME = plm_pnr_update_bank
-export VERILOG_TOP_PARAMS = GROUP 3 BANKS 4 KEY_BITS 136 DATA_BITS 20 BANK_BUCKETS 64
+export VERILOG_TOP_PARAMS = GROUP 3 BANKS 4 KEY_BITS 136 DATA_BITS 20 BANK_BUCKETS 256
 endif
 ifeq ($(PNR_RUN),update_bank_v4)
 export DESIGN_NAME = plm_pnr_update_bank
@@ -30,7 +30,7 @@ export VERILOG_TOP_PARAMS = KEY_BITS 64 DATA_BITS 20 BUCKETS 256 ISSUE_STAGE 9
 endif
 ifeq ($(PNR_RUN),update_root)
 export DESIGN_NAME = plm_pnr_update_root
-export VERILOG_TOP_PARAMS = QL1_DEPTH 4096 LINK_BUCKETS 64
+export VERILOG_TOP_PARAMS = QL1_DEPTH 4096 LINK_BUCKETS 256
 endif
 ifeq ($(PNR_RUN),allocator)
 export DESIGN_NAME = plm_pnr_allocator
@@ -62,7 +62,7 @@ export VERILOG_TOP_PARAMS = KEY_BITS 32 DATA_BITS 20 BUCKETS 512 ISSUE_STAGE 7
 endif
 ifeq ($(PNR_RUN),hash_bank_link)
 export DESIGN_NAME = plm_pnr_hash_bank
-export VERILOG_TOP_PARAMS = KEY_BITS 136 DATA_BITS 20 BUCKETS 64 ISSUE_STAGE 7
+export VERILOG_TOP_PARAMS = KEY_BITS 136 DATA_BITS 20 BUCKETS 256 ISSUE_STAGE 7
 endif
 ifeq ($(PNR_RUN),update_engine)
 export DESIGN_NAME = plm_pnr_update_engine
