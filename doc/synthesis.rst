@@ -685,10 +685,9 @@ the reset port left out.
      - 76,130 (64 buckets)
      - +718 (64 buckets)
 
-The link runs were synthesized with 64 buckets per sub-table, before the
-link banks went back to 256, and their figures are marked so. The
-``update_root`` and ``probe_v6`` figures with 64 link buckets differ from
-those at 256 only in address widths.
+The two link runs, ``update_root`` and ``probe_v6`` were synthesized with 64
+link buckets per sub-table, before the link banks went back to 256. Their
+figures are from those netlists.
 
 The depths are cut only where the RAM is not what the run is about. The
 segment, plm_update_expand and the hash banks keep their plm_ds depths. The
