@@ -17,12 +17,15 @@ MUTANT_IDS := $(shell awk -F'\t' 'NR == FNR { units[$$1] = 1; next } \
 mutant_binaries_of = $(strip \
   $(if $(filter unit_allocator,$(1)),$(UNIT_ALLOC_DIR)/Vtb_allocator \
     $(UNIT_ALLOC_DS_DIR)/Vtb_allocator $(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux, \
+  $(if $(filter unit_alloc_mux,$(1)),$(UNIT_ALLOC_MUX_DIR)/Vtb_alloc_mux, \
   $(if $(filter unit_csr,$(1)),$(UNIT_CSR_DIR)/Vtb_csr $(UNIT_CSR_DIR)/Vtb_csr_ds, \
+  $(if $(filter unit_part2,$(1)), \
+    $(sort $(foreach run,$(UNIT_PART2_RUNS),$(UNIT_PART2_DIR)/$(UNIT_PART2_FORM_$(run))/Vtb_part2)), \
   $(if $(filter unit_root,$(1)), \
     $(sort $(foreach run,$(UNIT_ROOT_RUNS),$(UNIT_ROOT_DIR)/$(UNIT_ROOT_BUILD_$(run))/Vtb_root)), \
   $(if $(filter unit_probe_v6,$(1)), \
     $(sort $(foreach run,$(UNIT_PROBE_V6_RUNS),$(call unit_probe_v6_binary,$(run)))), \
-  $(DV_BUILD)/$(call dv_build_of,$(1))/Vplm_tb_top)))))
+  $(DV_BUILD)/$(call dv_build_of,$(1))/Vplm_tb_top)))))))
 
 # A kill means something only if the test passes without the fault, so each
 # row also waits for its test on the baseline build

@@ -60,11 +60,12 @@ row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
 [ -n "$row" ] || record "not in the table"
 IFS=$'\t' read -r _ unit file line _ old new test <<< "$row"
 
-# The baseline is copied to the same relative place in the copy. The root
-# and IPv6 probe benches keep one folder per build under their own folder.
+# The baseline is copied to the same relative place in the copy. The root,
+# IPv6 probe and part-two benches keep one folder per build under their own
+# folder.
 base=$(dirname "$binary")
 case "$test" in
-  unit_root | unit_probe_v6) base=$(dirname "$base") ;;
+  unit_root | unit_probe_v6 | unit_part2) base=$(dirname "$base") ;;
 esac
 
 # The folders of the other binaries are copied as well, so that they too
@@ -87,7 +88,9 @@ for each in "${binaries[@]}"; do
 done
 case "$test" in
   unit_allocator) target=$test; settings=(UNIT_ALLOC_DIR="$base") ;;
+  unit_alloc_mux) target=$test; settings=(UNIT_ALLOC_MUX_DIR="$base") ;;
   unit_csr) target=$test; settings=(UNIT_CSR_DIR="$base") ;;
+  unit_part2) target=$test; settings=(UNIT_PART2_DIR="$base") ;;
   unit_root) target=$test; settings=(UNIT_ROOT_DIR="$base") ;;
   unit_probe_v6) target=$test; settings=(UNIT_PROBE_V6_DIR="$base") ;;
   *)
