@@ -733,21 +733,19 @@ are measured with ``make coverage`` over every top-level test of both
 variants, as Pollucite-LPM code coverage describes. The line and branch
 points that no test reaches are listed by cause in its section Gaps.
 
-Seven cover points are hit by no top-level test. They are listed with their
-reasons in dv/cover/known_unhit.txt and in section Cover points below:
-
-- insert no space of IPv6 /17 to /32, /33 to /48, /49 to /64 and /65 to
-  /128, because each needs a dual-stack pool to run out and the dual-stack
-  testbench is built only at the full plm_ds depths,
-- a cuckoo walk of four moves, which no top-level test builds,
-- modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64, which a
-  single directed step would reach.
+Four cover points are hit by no top-level test: insert no space of IPv6
+/17 to /32, /33 to /48, /49 to /64 and /65 to /128. Each needs a dual-stack
+pool to run out, and the dual-stack testbench is built only at the full
+plm_ds depths. They are listed with their reasons in
+dv/cover/known_unhit.txt and in section Cover points below.
 
 The full-size loads run only through ``make test-load`` and ``make
 test-ds-load``, and the dual-stack load has been run at one eighth of full
-size only. The mutant table has rows in plm_update_root and
-plm_hash_probe_v6, but none in the other two units that exist only in
-plm_ds (plm_trie_part2 and plm_alloc_mux).
+size only. Each of the four units that exist only in plm_ds has mutant
+rows, all run on unit testbenches: plm_update_root on ``unit_root``,
+plm_hash_probe_v6 on ``unit_probe_v6``, plm_trie_part2 on ``unit_part2``
+and plm_alloc_mux on ``unit_alloc_mux``. plm_trie_part2 and plm_alloc_mux
+have one row each.
 
 Unit testbenches
 ----------------
@@ -1128,7 +1126,12 @@ Tests
        hits and the root entry stays. Three more lengths fill the link, a
        /72 is refused, the /80 is deleted and the /72 then takes its slot.
        After every route is deleted the banks count zero and
-       ``pool_words_used`` is back at its empty-table value
+       ``pool_words_used`` is back at its empty-table value. Then modifies
+       of absent routes answer not found (/0, /16 and /64 on the empty
+       table, a /16 under a covering /8, a /64 beside another /64 of the
+       same node position, and a /49), and an insert into a link bank is
+       built so that its cuckoo walk makes four moves (section Cover
+       points)
    * - ``v6_link_full``
      - core
      - four lengths above /64 under one /32 (two prefixes of /80), a fifth
@@ -1616,7 +1619,7 @@ hit by no test and is listed in dv/cover/known_unhit.txt.
      - ``v6_same_path``
    * - IPv6 short
      - modify, not found
-     - none
+     - ``v6_link_keep``
    * - IPv6 part one
      - insert, ok
      - ``v6_same_path``
@@ -1685,7 +1688,7 @@ hit by no test and is listed in dv/cover/known_unhit.txt.
      - ``v6_same_path``
    * - IPv6 long
      - modify, not found
-     - none
+     - ``v6_link_keep``
    * - IPv6 link
      - insert, ok
      - ``v6_root_full``
@@ -1748,7 +1751,7 @@ hit by no test and is listed in dv/cover/known_unhit.txt.
    * - ``cuckoo_three_moves``
      - ``v6_merge_budget``
    * - ``cuckoo_four_moves``
-     - none
+     - ``v6_link_keep``
    * - ``bank_full``
      - ``stash``
    * - ``bad_opcode``
@@ -1777,18 +1780,31 @@ space of IPv6 part one, part two, long and link. Each needs a pool that
 the command allocates from (PL3, PL4, QL1 to QL4 or the result RAM) to run
 out at the full plm_ds depths, and the dual-stack testbench is only built
 at those depths. A small dual-stack build, like the small plm_core build,
-would reach them. No top-level test makes a cuckoo walk of four moves.
-``bank_fill`` brings the /28 bank of the small build to 29 of its 32
-places and reaches one move, and ``v6_merge_budget`` reaches three.
-``unit_bank`` counts cuckoo moves at the ports of plm_update_bank, but the
-unit testbenches are not part of ``make coverage``.
+would reach them, but it would be a second build of the dual-stack core
+testbench, which takes about 14 minutes of CPU, so it is not made.
 
-Two more outcomes are not hit by the current tests, although a single
-command reaches each: modify not found of an IPv6 /0 to /16 and of an IPv6
-/49 to /64. The dual-stack update streams refuse only a few percent of
-their commands, and none of those refusals was one of these two. A step
-like the delete of an absent /56 in ``v6_root_full`` would reach each of
-them.
+The walk of four cuckoo moves in ``v6_link_keep`` does not depend on the
+victim LFSR or on the order in which the bank tries its two buckets. It
+uses /96 routes under one /32, which all fall in the link bank of that
+length's slot, with 64 buckets per sub-table. The link hash is linear in
+the key bits, so the test picks a bucket pair and solves for the free
+address bits (95 to 32) that give it. Buckets a0, a2 and a4 lie in
+sub-table 0 and b0, b1 and b3 in sub-table 1.
+
+1. Eight routes on a4 and a spare bucket fill both.
+2. Four routes on each of the pairs b3 and a4, b3 and a2, b1 and a2, b1
+   and a0, b0 and a0 follow in that order. Each group finds one of its
+   buckets full and lands in the other, so b3, a2, b1, a0 and b0 fill in
+   turn.
+3. The eight routes of step 1 are deleted, which empties a4.
+4. A route on a0 and b0 finds both full. Every route in a0 has b1 as its
+   other bucket, every route in b1 has a2, and so on, so the walk from a0
+   moves one route out of each of a0, b1, a2 and b3 before it reaches the
+   empty a4. The walk from b0 runs through a0 into the same full buckets.
+
+The test checks after every group, and after the last insert, that the
+bank's entries went up by the routes inserted and its stash did not, and
+it looks up every route of the chain while the walk moves them.
 
 Netlist checks
 --------------

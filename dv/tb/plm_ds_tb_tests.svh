@@ -107,11 +107,166 @@ task automatic test_v6_same_path();
   check_bank_counts("path empty");
 endtask
 
+// Link routes for a walk of four cuckoo moves: /96s under one /32, so that
+// every one falls in the link bank of that length's slot
+localparam int unsigned WALK_LEN = 96;
+localparam int unsigned LINK_INDEX_W = $clog2(DS_LINK_BUCKETS);
+localparam int unsigned LINK_PAIR_W = 2 * LINK_INDEX_W;
+
+// Both buckets of a link route, sub-table 1 in the high half
+function automatic bit [LINK_PAIR_W-1:0] link_buckets(int unsigned bank, bit [KEY_W-1:0] prefix,
+                                                      int unsigned len);
+  bit [LINK_PAIR_W-1:0] pair;
+  for (int unsigned sub = 0; sub < 2; sub++)
+    pair[sub*LINK_INDEX_W+:LINK_INDEX_W] = LINK_INDEX_W'(32'(bank_hash(
+        GROUP_LINK, bank, sub, LINK_KEY_W, {key_mask(prefix, len), LEN_W'(len)})) % DS_LINK_BUCKETS);
+  return pair;
+endfunction
+
+// A new /96 under the /32 of root whose two buckets are want. The bucket
+// bits are linear in the key bits, so bits 95 to 32 start random and are
+// then corrected from an elimination over their rows.
+task automatic link_route_at(int unsigned bank, bit [KEY_W-1:0] root, bit [LINK_PAIR_W-1:0] want,
+                             output bit [KEY_W-1:0] prefix);
+  bit [LINK_PAIR_W-1:0] pivot_row [LINK_PAIR_W];
+  bit [      KEY_W-1:0] pivot_bits[LINK_PAIR_W];
+  bit                   pivot_used[LINK_PAIR_W];
+  bit [LINK_PAIR_W-1:0] zero_buckets;
+  bit [LINK_PAIR_W-1:0] rest;
+  pivot_used = '{default: 0};
+  zero_buckets  = link_buckets(bank, '0, WALK_LEN);
+  for (int unsigned i = KEY_W - WALK_LEN; i < KEY_W - ROOT_KEY_W; i++) begin
+    bit [LINK_PAIR_W-1:0] row;
+    bit [KEY_W-1:0] bits;
+    bits = KEY_W'(1) << i;
+    row  = link_buckets(bank, bits, WALK_LEN) ^ zero_buckets;
+    for (int p = LINK_PAIR_W - 1; p >= 0; p--) begin
+      if (!row[p]) continue;
+      if (!pivot_used[p]) begin
+        pivot_used[p] = 1;
+        pivot_row[p]  = row;
+        pivot_bits[p] = bits;
+        break;
+      end
+      row  ^= pivot_row[p];
+      bits ^= pivot_bits[p];
+    end
+  end
+
+  for (int unsigned tries = 0; tries < 100; tries++) begin
+    prefix = key_mask(root, ROOT_KEY_W) |
+        (random_bits() & key_mask('1, WALK_LEN) & ~key_mask('1, ROOT_KEY_W));
+    rest = want ^ link_buckets(bank, prefix, WALK_LEN);
+    for (int p = LINK_PAIR_W - 1; p >= 0; p--) begin
+      if (!rest[p]) continue;
+      if (!pivot_used[p]) fail_now("a link bucket bit is out of reach of the free key bits");
+      rest   ^= pivot_row[p];
+      prefix ^= pivot_bits[p];
+    end
+    if (link_buckets(bank, prefix, WALK_LEN) != want) fail_now("a link route hashes elsewhere");
+    if (!board.model.present6(WALK_LEN, prefix)) return;
+  end
+  fail_now("no new link route for the buckets");
+endtask
+
+// Bucket pairs of the walk, sub-table 1 first
+localparam bit [LINK_INDEX_W-1:0] WALK_A0 = 1;
+localparam bit [LINK_INDEX_W-1:0] WALK_A2 = 2;
+localparam bit [LINK_INDEX_W-1:0] WALK_A4 = 3;
+localparam bit [LINK_INDEX_W-1:0] WALK_B0 = 4;
+localparam bit [LINK_INDEX_W-1:0] WALK_B1 = 5;
+localparam bit [LINK_INDEX_W-1:0] WALK_B3 = 6;
+localparam bit [LINK_INDEX_W-1:0] WALK_SPARE = 7;
+localparam int unsigned WALK_GROUPS = 6;
+localparam bit [LINK_PAIR_W-1:0] WALK_PAIRS[WALK_GROUPS] = '{
+    {WALK_SPARE, WALK_A4},
+    {WALK_B3, WALK_A4},
+    {WALK_B3, WALK_A2},
+    {WALK_B1, WALK_A2},
+    {WALK_B1, WALK_A0},
+    {WALK_B0, WALK_A0}
+};
+
+// An insert whose cuckoo walk makes four moves. Buckets a0, a2 and a4 lie
+// in sub-table 0, b0, b1 and b3 in sub-table 1. Each group of routes shares
+// one bucket pair and is inserted while one of its two buckets is full, so
+// it lands in the other one, whatever the bank's placement order. Eight
+// routes on a4 and a spare bucket fill both, and the chain is then built
+// back from b3 to b0. Once the eight are deleted, a route on a0 and b0 finds
+// both full, and every victim on the way from a0 has one bucket to go to:
+// b1, a2, b3 and then the empty a4. The walk from b0 runs through a0 into
+// the same full buckets. The route can only reach a bucket by four moves.
+task automatic four_move_walk(bit [KEY_W-1:0] root);
+  bit [KEY_W-1:0] fillers[$];
+  bit [KEY_W-1:0] chain[$];
+  bit [KEY_W-1:0] prefix;
+  bit [KEY_W-1:0] walker;
+  bit [ROOT_KEY_W-1:0] root_bits;
+  int unsigned bank;
+  int unsigned entries_before;
+  int unsigned stash_before;
+  int unsigned placed;
+
+  root_bits = root[KEY_W-1-:ROOT_KEY_W];
+  bank = link_slot_start(root_bits);
+  quiet_point();
+  entries_before = occ_entries[DS_BANK_LINK_BASE+bank];
+  stash_before = occ_stash[DS_BANK_LINK_BASE+bank];
+  placed = 0;
+
+  foreach (WALK_PAIRS[group]) begin
+    for (int unsigned i = 0; i < (group == 0 ? 2 : 1) * BUCKET_WAYS; i++) begin
+      link_route_at(bank, root, WALK_PAIRS[group], prefix);
+      insert6(WALK_LEN, prefix, NH_W'(600 + placed));
+      if (group == 0) fillers.push_back(prefix);
+      else chain.push_back(prefix);
+      placed++;
+      if (!board.model.link_slots.exists(root_bits) ||
+          board.model.link_slots[root_bits][bank] != LEN_W'(WALK_LEN))
+        fail_now("the /96 routes are not in the link slot of the walk");
+    end
+    quiet_point();
+    if (occ_entries[DS_BANK_LINK_BASE+bank] != entries_before + placed ||
+        occ_stash[DS_BANK_LINK_BASE+bank] != stash_before)
+      board.error(cycle, $sformatf(
+                  "walk group %0d: link bank %0d holds %0d + %0d entries, expected %0d + %0d",
+                  group, bank, occ_entries[DS_BANK_LINK_BASE+bank],
+                  occ_stash[DS_BANK_LINK_BASE+bank], entries_before + placed, stash_before));
+  end
+  foreach (fillers[i]) delete6(WALK_LEN, fillers[i]);
+  placed -= fillers.size();
+
+  // Lookups on every route of the chain while the walk moves them
+  link_route_at(bank, root, {WALK_B0, WALK_A0}, walker);
+  stream_keys.delete();
+  foreach (chain[i]) stream_keys.push_back('{key_inside(chain[i], WALK_LEN), 1});
+  stream_keys.push_back('{key_inside(walker, WALK_LEN), 1});
+  stream_next = 0;
+  source = SOURCE_LIST;
+  insert6(WALK_LEN, walker, NH_W'(600 + placed + fillers.size()));
+  placed++;
+  quiet_point();
+  if (occ_entries[DS_BANK_LINK_BASE+bank] != entries_before + placed ||
+      occ_stash[DS_BANK_LINK_BASE+bank] != stash_before)
+    board.error(cycle, $sformatf(
+                "four-move walk: link bank %0d holds %0d + %0d entries, expected %0d + %0d", bank,
+                occ_entries[DS_BANK_LINK_BASE+bank], occ_stash[DS_BANK_LINK_BASE+bank],
+                entries_before + placed, stash_before));
+  source = SOURCE_NONE;
+  check_bank_counts("four-move walk");
+  check_model_routes();
+
+  foreach (chain[i]) delete6(WALK_LEN, chain[i]);
+  delete6(WALK_LEN, walker);
+  check_bank_counts("walk routes deleted");
+endtask
+
 // A /48 and an /80 under one /32. The /80 must outlive the /48, and its
 // link slot must come free with its last route.
 task automatic test_v6_link_keep();
   bit [KEY_W-1:0] r48;
   bit [KEY_W-1:0] r80;
+  bit [KEY_W-1:0] r64;
   bit [KEY_W-1:0] outside;
   int unsigned empty_words[DS_POOLS];
 
@@ -174,6 +329,26 @@ task automatic test_v6_link_keep();
                   occ_words[pool],
                   empty_words[pool]
                   ));
+
+  // Modifies of absent routes: on the empty table, then under a covering
+  // /8 and beside a /64 that sets the hash bit of their position
+  r64 = r48 | 128'h0000_0000_0000_00ff_0000_0000_0000_0000;
+  modify6(0, r48, 1, ST_NOT_FOUND);
+  modify6(16, r48, 16, ST_NOT_FOUND);
+  modify6(64, r64, 64, ST_NOT_FOUND);
+  insert6(8, r48, 8);
+  insert6(64, r64, 64);
+  modify6(16, r48, 16, ST_NOT_FOUND);
+  modify6(64, r48, 65, ST_NOT_FOUND);
+  modify6(49, r48, 49, ST_NOT_FOUND);
+  expect6(key_inside(r64, 64), 64, 64, "after the absent modifies");
+  expect6(r48, 8, 8, "after the absent modifies");
+  delete6(64, r64);
+  delete6(8, r48);
+  expect6_miss(r64, "absent modifies cleared");
+  wait_lookups();
+
+  four_move_walk(128'h2001_0dc0_0000_0000_0000_0000_0000_0000);
 endtask
 
 // Four lengths above /64 under one /32, a fifth refused with nothing changed
