@@ -1781,7 +1781,7 @@ the command allocates from (PL3, PL4, QL1 to QL4 or the result RAM) to run
 out at the full plm_ds depths, and the dual-stack testbench is only built
 at those depths. A small dual-stack build, like the small plm_core build,
 would reach them, but it would be a second build of the dual-stack core
-testbench, which takes about 14 minutes of CPU, so it is not made.
+testbench, which takes about 13 minutes of CPU, so it is not made.
 
 The walk of four cuckoo moves in ``v6_link_keep`` does not depend on the
 victim LFSR or on the order in which the bank tries its two buckets. It

@@ -189,7 +189,7 @@ others were measured as stated.
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline | `make test-ds-load` |
 | Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
-| Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted on its own run only. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted over the 11 dual-stack core runs only, not in a full run of `make coverage`. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
@@ -211,7 +211,7 @@ others were measured as stated.
 - The top-level tests build every RAM as flops, so the tiled form of plm_ram (row groups, request registers, re-reads in frozen cycles) is shown only by `unit_ram` with the macro model, never with the rest of the design.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
 - No netlist has been simulated up to a lookup, because `make netlist` has never completed, so a synthesis fault or an unknown value that shows only after the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis.
-- Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took 14 minutes of CPU (20 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
+- Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - plm_trie_part2 and plm_alloc_mux have one mutant row each (M39 and M40), both killed on their unit benches in runs of their own, and neither row has been through a full run of `make mutants`. The first line drawn in plm_alloc_mux was set aside as an equivalent fault before any run (Mutants, section Changes to the flow).
 - Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 14 (12) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds, because the free lists live in the RAMs where induction cannot reach them. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
