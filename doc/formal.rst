@@ -35,79 +35,80 @@ Results
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - pass
-     - 11 s
+     - 14 s
    * - response order and latency
      - plm_ds
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - pass
-     - 84 s
+     - 112 s
    * - response cover
      - plm_v4
      - smtbmc bitwuzla
      - 24
-     - all covers reached by step 18
-     - 3 s
+     - all covers reached by step 21
+     - 4 s
    * - response cover
      - plm_ds
      - smtbmc bitwuzla
      - 36
-     - all covers reached by step 29
-     - 7 s
+     - all covers reached by step 33
+     - 10 s
    * - hold-back queue
      - plm_v4
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - pass
-     - 8 s
+     - 6 s
    * - hold-back queue
      - plm_ds
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - pass
-     - 23 s
+     - 22 s
    * - block ownership, advance held high
      - plm_v4
      - smtbmc bitwuzla
      - bounded, 20 cycles from reset
      - pass
-     - 256 s
+     - 118 s
    * - block ownership, free advance
      - plm_v4
      - smtbmc bitwuzla
      - bounded, 18 cycles from reset
      - pass
-     - 255 s
+     - 260 s
    * - block ownership, advance held high
+     - plm_ds
+     - smtbmc bitwuzla
+     - bounded, 16 cycles from reset
+     - pass
+     - 207 s
+   * - block ownership, free advance
      - plm_ds
      - smtbmc bitwuzla
      - bounded, 14 cycles from reset
      - pass
-     - 188 s
-   * - block ownership, free advance
-     - plm_ds
-     - smtbmc bitwuzla
-     - bounded, 12 cycles from reset
-     - pass
-     - 137 s
+     - 281 s
    * - hold-back cover
      - plm_v4
      - smtbmc bitwuzla
      - 20
      - all covers reached by step 10
-     - 28 s
+     - 18 s
    * - hold-back cover
      - plm_ds
      - smtbmc bitwuzla
      - 20
      - all covers reached by step 10
-     - 165 s
+     - 145 s
 
 CPU times are those sby reports for each task of the ``formal`` target, and
-each task runs on one core. The plm_ds ownership task with a free advance
-stays at 12 cycles, because 14 cycles take 376 s. The whole target, the
-simulation included, takes about 35 minutes of elapsed time with three
-jobs.
+each task runs on one core. The twelve tasks take 1,197 s of CPU time in all.
+The plm_ds ownership depths are set by that budget, because every further
+cycle roughly doubles the time of a task. The whole target, the simulation
+included, took 1,363 s of CPU time and 39 minutes of elapsed time with two
+jobs on a machine shared with other runs.
 
 Response order and latency
 --------------------------
@@ -183,7 +184,18 @@ works as follows.
 - Lookups are an accept and a retire input. They step only in advancing
   cycles, retire never passes accept, and at most 20 lookups (plm_v4) or 32
   (plm_ds) are in flight, the lookup depth in counted cycles. The response
-  proof shows that the front end and resolver behave this way.
+  proof shows that the front end and resolver behave this way. In the
+  bounded and cover tasks each count may also move by up to 32 lookups in
+  one advance, a superset of the pipeline, so that a run of a few cycles
+  reaches every number of lookups in flight up to the lookup depth. The
+  allocator only compares the counts, so it cannot tell a burst from a run
+  of single steps.
+- The bounded and cover tasks hold reset low in the first cycle alone. A
+  later reset would start the allocator again from its reset state with the
+  RAMs and the flops without reset holding whatever they held, and the first
+  cycle already starts all of those free, so a run from the first reset
+  covers it. The solvers then see reset as a constant, which cut the CPU
+  time of the plm_ds ownership tasks by about a third.
 - Each requester holds a table of live blocks. The engine model holds three
   and asks for a block of any legal RAM and class, with or without the
   reserve flag. The root unit model (plm_ds only) holds two and asks for
@@ -200,7 +212,8 @@ works as follows.
 
 We pick one free at random, from either requester, and follow its block.
 When the free is requested, the wrapper records the accept count. The lookups
-counted there are still in flight until the retire count reaches that value.
+counted there are still in flight until the retire count reaches or passes
+that value, and while they are, the block is guarded.
 
 .. list-table::
    :header-rows: 1
@@ -212,16 +225,16 @@ counted there are still in flight until the retire count reaches that value.
        it was written to keeps its RAM, class and address, so the queue never
        drops or changes a block
    * - a_release_late
-     - a block freed through hold-back reaches its pool only after every
-       lookup counted at its free request has retired
+     - a block freed through hold-back never reaches its pool while it is
+       guarded
    * - a_not_live
      - an allocation never overlaps a block in a requester's table
    * - a_not_pending_free
      - an allocation never overlaps a block whose free is in progress
    * - a_not_watched
      - an allocation never overlaps the followed block while its free is in
-       progress, while it sits in the hold-back queue, or, for a free through
-       hold-back, while any lookup counted at its free request is in flight
+       progress, while it sits in the hold-back queue, or while it is
+       guarded
    * - a_in_range
      - an allocated block lies inside its RAM
 
@@ -245,10 +258,25 @@ only the induction needs them. Bitwuzla closes both queue inductions at depth
 4, while abc pdr does not converge on the plm_ds queue task within seven
 minutes.
 
+We tried to take the ownership assertions into the plm_ds induction. With
+the queue helpers, k-induction at depth 4 fails on a_not_live, because the
+induction step may start with any contents of the pool registers and RAMs
+and nothing ties them to the blocks the requesters hold. Closing it would
+need invariants over each pool's free lists in its RAM,
+their links and the free state RAM, through every step of a merge, a list
+repair and a marking pass, and we have not written them. Deeper bounded runs
+did not get far either. From about 8 cycles on, each further cycle roughly
+doubled the solver time with bitwuzla, yices, btormc and abc bmc3 alike, and
+also when the engine asked for one RAM only (QL1 or QL2), or had a budget of
+eight requests. The furthest run, with slots and new requests each limited
+to one advance in four, reached 18 cycles in three and a half minutes of
+elapsed time before we stopped it. None of these variants is kept.
+
 The cover tasks show that the depths are meaningful. In both builds a block
-freed through hold-back is released and handed out again within 10
-cycles of reset, and in plm_ds a QL1 node freed by the root unit reaches its
-pool through the multiplexer.
+freed through hold-back is released and handed out again within 10 cycles of
+reset, also one freed with the full lookup depth in flight (20 lookups in
+plm_v4, 32 in plm_ds, c_reused_full), and in plm_ds a QL1 node freed by the
+root unit reaches its pool through the multiplexer.
 
 Planted faults
 --------------
@@ -269,8 +297,8 @@ than at a helper or at plm_allocator_check.
    * - F1
      - plm_allocator tags a held block with the retire count plus 17, the
        plm_v4 lookup depth, instead of the accept count
-     - formal-sim, seed 1, 200,000 cycles
-     - a_release_late (plm_ds instance)
+     - plm_ds ownership, free advance, bounded at 14 cycles
+     - a_release_late
    * - F2
      - plm_allocator accepts a free into a full hold-back queue
      - plm_ds queue, advance held high, bounded at 16 cycles
@@ -283,20 +311,17 @@ than at a helper or at plm_allocator_check.
    * - F4
      - plm_alloc_mux gives the allocation answer to the root unit even while
        the engine holds the channel
-     - plm_ds ownership, free advance, bounded at 12 cycles
+     - plm_ds ownership, free advance, bounded at 14 cycles
      - a_not_pending_free
    * - F5
      - the plm_ds resolve and push stages one stage earlier in plm_pkg
      - plm_ds response, bounded at 32 cycles
      - a_not_early
 
-F1 cannot release a block early in plm_v4, where at most 17 lookups are in
-flight, so the retire count plus 17 is never below the accept count. It
-shows that the plm_ds proofs depend on the 28-cycle depth. Its shortest
-trace from reset needs 18 accepts and then 17 retires before the early
-release, deeper than a bounded run of the nine-pool allocator reaches in a
-few minutes. F1 therefore runs in simulation, where the plm_ds instance often
-has more than 17 lookups in flight.
+F1 releases a block early only with more than 17 lookups in flight. One
+step at a time, its shortest trace from reset needs 18 accepts and then 17
+retires, deeper than a bounded run of the nine-pool allocator reaches. With
+the counts moving in bursts, the plm_ds ownership task fails on it at step 7.
 
 What the proofs leave out
 -------------------------
@@ -309,10 +334,13 @@ What the proofs leave out
 - The response proof holds ``rst_n`` high after the first cycle.
 - Block ownership is bounded. It shows no violation within 20 cycles of reset
   with the advance held high and 18 with a free advance in plm_v4, and within
-  14 and 12 cycles in plm_ds. Deeper behaviour of the free lists, such as long
-  merge chains in a nearly full RAM, is left to the allocator unit testbench.
-  That the ownership depth in plm_ds is shorter than its lookup depth does not
-  weaken the hold-back rule, which the queue induction covers at any depth.
+  16 and 14 cycles in plm_ds. The plm_ds depths are shorter
+  than its 32-cycle lookup depth. The lookup bursts let these runs hold and
+  release a block with any number of lookups in flight up to 32, but not
+  after 32 cycles of allocator activity. Deeper behaviour of the free lists,
+  such as long merge chains in a nearly full RAM, is left to the allocator
+  unit testbench. The hold-back rule itself is covered at any depth by the
+  queue induction.
 - The requester models let allocations run while blocks are held. The real
   engine and root unit wait for ``holdback_empty`` before they allocate, so
   the proof covers more interleavings than plm_core can produce.

@@ -22,9 +22,9 @@ queue: depth 4
 ds_queue: mode prove
 ds_queue: depth 4
 ds_steady: mode bmc
-ds_steady: depth 14
+ds_steady: depth 16
 ds_stall: mode bmc
-ds_stall: depth 12
+ds_stall: depth 14
 ds_cover: mode cover
 ds_cover: depth 20
 ds_queue_bmc: mode bmc
@@ -34,14 +34,14 @@ ds_queue_bmc: depth 16
 smtbmc bitwuzla
 
 [script]
-steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+steady: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+stall: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+cover: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
 queue: read_slang -G RESULT_DEPTH=32 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
 ds_queue: read_slang -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_steady: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_stall: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
-ds_cover: read_slang -G HELPERS=0 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_steady: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G STEADY=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_stall: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
+ds_cover: read_slang -G HELPERS=0 -G ONE_RESET=1 -G LOOKUP_STEP=32 -G RESULT_DEPTH=32 -G DUAL_STACK=1 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
 ds_queue_bmc: read_slang -G HELPERS=0 -G STEADY=1 -G RESULT_DEPTH=32 -G DUAL_STACK=1 -G OWNERSHIP=0 --top plm_holdback_formal plm_pkg.sv plm_formal_pkg.sv plm_pipe_if.sv plm_alloc_if.sv plm_mem_if.sv plm_keep_reg.sv plm_ram.sv plm_allocator_pool.sv plm_allocator.sv plm_alloc_mux.sv plm_holdback_requester.sv plm_holdback_ram.sv plm_holdback_formal.sv
 prep -top plm_holdback_formal
 

@@ -19,13 +19,18 @@ module plm_holdback_formal
     parameter bit STEADY = 1'b0,
     parameter bit OWNERSHIP = 1'b1,
     parameter bit HELPERS = 1'b1,
-    localparam int unsigned POOLS = DUAL_STACK ? DS_POOLS : V4_POOLS
+    parameter bit ONE_RESET = 1'b0,
+    parameter int unsigned LOOKUP_STEP = 1,
+    localparam int unsigned POOLS = DUAL_STACK ? DS_POOLS : V4_POOLS,
+    localparam int unsigned BURST_W = 6
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  advance,
     input logic                  accept,
     input logic                  retire,
+    input logic [   BURST_W-1:0] accept_burst,
+    input logic [   BURST_W-1:0] retire_burst,
     input logic [  DS_POOLS-1:0] slot,
     input logic [  DS_POOLS-1:0] engine_write,
     input logic [    NODE_W-1:0] scribble,
@@ -59,6 +64,21 @@ module plm_holdback_formal
       QL4_DEPTH
   };
 
+  // Reset in the first cycle
+  // verilator lint_off PROCASSINIT
+  // The solver starts every flop free, this one alone starts known
+  logic first_cycle = 1'b1;
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk) first_cycle <= 1'b0;
+
+  // A run from reset also covers every later reset, because the RAMs and the
+  // flops without reset start free. The bounded and cover tasks therefore take
+  // reset from the first cycle alone, which the solvers see as a constant.
+  logic reset_n;
+
+  assign reset_n = ONE_RESET ? !first_cycle : rst_n;
+
   plm_pipe_if pipe ();
   plm_alloc_if alloc ();
   plm_alloc_if engine_alloc ();
@@ -88,7 +108,7 @@ module plm_holdback_formal
       .HOLDBACK_DEPTH(HOLDBACK_DEPTH)
   ) u_dut (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (reset_n),
       .pipe       (pipe),
       .alloc      (alloc),
       .pl1_port   (ports[RAM_PL1]),
@@ -119,7 +139,7 @@ module plm_holdback_formal
       .POOLS(POOLS)
   ) u_engine (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (reset_n),
       .advance          (advance),
       .alloc_start      (alloc_start),
       .alloc_ram        (alloc_ram),
@@ -146,7 +166,7 @@ module plm_holdback_formal
         .QL1_ONLY(1'b1)
     ) u_root (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (reset_n),
         .advance          (advance),
         .alloc_start      (root_alloc_start),
         .alloc_ram        (RAM_QL1),
@@ -171,7 +191,7 @@ module plm_holdback_formal
 
     plm_alloc_mux u_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (reset_n),
         .primary  (engine_alloc),
         .secondary(root_alloc),
         .allocator(alloc)
@@ -198,14 +218,6 @@ module plm_holdback_formal
     assign free_acked = engine_alloc.free_ack;
   end
 
-  // Reset in the first cycle
-  // verilator lint_off PROCASSINIT
-  // The solver starts every flop free, this one alone starts known
-  logic first_cycle = 1'b1;
-  // verilator lint_on PROCASSINIT
-
-  always_ff @(posedge clk) first_cycle <= 1'b0;
-
   always_comb begin
     if (first_cycle) assume (!rst_n);
     if (STEADY) assume (advance);
@@ -218,13 +230,35 @@ module plm_holdback_formal
 
   assign in_flight = accept_count_q - retire_count_q;
 
+  // With LOOKUP_STEP above one the counts may move by up to that many lookups
+  // in one advance. The allocator only compares the counts, so a short run
+  // then reaches every number of lookups in flight up to the lookup depth.
+  logic [SEQ_W-1:0] accept_step;
+  logic [SEQ_W-1:0] retire_step;
+  logic [SEQ_W-1:0] room;
+
+  assign room = SEQ_W'(MAX_IN_FLIGHT) - in_flight;
+
+  always_comb begin
+    accept_step = SEQ_W'(accept);
+    retire_step = SEQ_W'(retire);
+    if (LOOKUP_STEP > 1) begin
+      accept_step = accept ? SEQ_W'(accept_burst) : '0;
+      retire_step = retire ? SEQ_W'(retire_burst) : '0;
+      if (accept_step > SEQ_W'(LOOKUP_STEP)) accept_step = SEQ_W'(LOOKUP_STEP);
+      if (retire_step > SEQ_W'(LOOKUP_STEP)) retire_step = SEQ_W'(LOOKUP_STEP);
+    end
+    if (accept_step > room) accept_step = room;
+    if (retire_step > in_flight) retire_step = in_flight;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       accept_count_q <= '0;
       retire_count_q <= '0;
     end else if (advance) begin
-      if (accept && in_flight < SEQ_W'(MAX_IN_FLIGHT)) accept_count_q <= accept_count_q + 1'b1;
-      if (retire && in_flight != '0) retire_count_q <= retire_count_q + 1'b1;
+      accept_count_q <= accept_count_q + accept_step;
+      retire_count_q <= retire_count_q + retire_step;
     end
   end
 
@@ -257,7 +291,7 @@ module plm_holdback_formal
           .LATENCY(ram_code_latency(RAM_CODE_W'(p)))
       ) u_ram (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (reset_n),
           .advance     (advance),
           .slot        (slot[p]),
           .engine_write(write),
@@ -281,6 +315,9 @@ module plm_holdback_formal
   logic                    watch_immediate_q;
   logic                    guard_q;
   logic   [     SEQ_W-1:0] guard_count_q;
+  logic   [     SEQ_W-1:0] guard_behind;
+  logic                    guarding;
+  logic   [     SEQ_W-1:0] guard_depth_q;
   logic                    queued_q;
   logic   [HELD_IDX_W-1:0] entry_q;
   logic                    watch_side;
@@ -291,6 +328,10 @@ module plm_holdback_formal
   logic                    released;
   block_t                  handed;
 
+  // Lookups counted at the free stay in flight until the retire count reaches
+  // the count taken there, and the counts may pass it in one step
+  assign guard_behind = retire_count_q - guard_count_q;
+  assign guarding = guard_q && guard_behind[SEQ_W-1];
   assign watch_side = DUAL_STACK && watch_root;
   assign watch_start = !watch_q.valid && watch && free_starting[watch_side];
   assign watch_immediate = watch_side ? root_free_immediate : free_immediate;
@@ -304,7 +345,7 @@ module plm_holdback_formal
   assign released = queued_q && advance && (|u_dut.pool_transfer) && u_dut.held_head == entry_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       watch_q  <= '0;
       guard_q  <= 1'b0;
       queued_q <= 1'b0;
@@ -315,7 +356,8 @@ module plm_holdback_formal
         watch_immediate_q <= watch_immediate;
         guard_q <= !watch_immediate;
         guard_count_q <= accept_count_q;
-      end else if (guard_q && retire_count_q == guard_count_q) begin
+        guard_depth_q <= in_flight;
+      end else if (guard_q && !guard_behind[SEQ_W-1]) begin
         guard_q <= 1'b0;
       end
 
@@ -331,11 +373,16 @@ module plm_holdback_formal
   end
 
   // Properties
-  block_t reused_q;
+  block_t           reused_q;
+  logic [SEQ_W-1:0] reused_depth_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reused_q <= '0;
-    else if (released) reused_q <= watch_q;
+    if (!reset_n) begin
+      reused_q <= '0;
+    end else if (released) begin
+      reused_q <= watch_q;
+      reused_depth_q <= guard_depth_q;
+    end
   end
 
   assign handed = '{
@@ -349,35 +396,37 @@ module plm_holdback_formal
   // so the induction tasks leave these assertions out.
   if (OWNERSHIP) begin : g_ownership
     always_comb begin
-      if (rst_n && handed.valid) begin
+      if (reset_n && handed.valid) begin
         a_in_range :
         assert ((RES_PTR_W + 1)'(handed.addr) + ((RES_PTR_W + 1)'(1) << handed.block_class) <=
             (RES_PTR_W + 1)'(DEPTHS[handed.ram]));
         a_not_watched :
-        assert (!overlaps(handed, watch_q) || (!guard_q && !queued_q && !watch_pending));
+        assert (!overlaps(handed, watch_q) || (!guarding && !queued_q && !watch_pending));
       end
     end
 
     for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
       always_comb begin
-        if (rst_n && handed.valid) a_not_pending_free : assert (!overlaps(handed, pending_free[r]));
+        if (reset_n && handed.valid) begin
+          a_not_pending_free : assert (!overlaps(handed, pending_free[r]));
+        end
       end
 
       for (genvar i = 0; i < LIVE; i++) begin : g_live
         always_comb begin
-          if (rst_n && handed.valid) a_not_live : assert (!overlaps(handed, live[r][i]));
+          if (reset_n && handed.valid) a_not_live : assert (!overlaps(handed, live[r][i]));
         end
       end
     end
   end
 
   always_comb begin
-    if (rst_n && watch_q.valid && queued_q) begin
+    if (reset_n && watch_q.valid && queued_q) begin
       a_queued :
       assert (u_dut.held[entry_q].valid && u_dut.held[entry_q].ram == watch_q.ram &&
           u_dut.held[entry_q].block_class == watch_q.block_class &&
           u_dut.held[entry_q].addr == watch_q.addr);
-      a_release_late : assert (!released || !guard_q);
+      a_release_late : assert (!released || !guarding);
     end
   end
 
@@ -391,20 +440,20 @@ module plm_holdback_formal
   assign entry_distance = accept_count_q - u_dut.held[entry_q].tag;
 
   always_comb begin
-    if (HELPERS && rst_n) begin
+    if (HELPERS && reset_n) begin
       h_in_flight : assert (in_flight <= SEQ_W'(MAX_IN_FLIGHT));
       h_watch : assert (!(guard_q || queued_q) || watch_q.valid);
       h_watch_fits : assert (!watch_q.valid || class_fits(watch_q.ram, watch_q.block_class, POOLS));
-      h_guard : assert (!guard_q || (!watch_immediate_q && guard_distance <= in_flight));
+      h_guard : assert (!guarding || (!watch_immediate_q && guard_distance <= in_flight));
       h_entry :
-      assert (!(guard_q && queued_q) ||
+      assert (!(guarding && queued_q) ||
           (!u_dut.held[entry_q].reached && entry_distance <= guard_distance));
     end
   end
 
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_fits
     always_comb begin
-      if (HELPERS && rst_n) begin
+      if (HELPERS && reset_n) begin
         h_alloc_fits :
         assert (!pending_alloc[r].valid || class_fits(
             pending_alloc[r].ram, pending_alloc[r].block_class, POOLS
@@ -418,7 +467,7 @@ module plm_holdback_formal
 
     for (genvar i = 0; i < LIVE; i++) begin : g_live
       always_comb begin
-        if (HELPERS && rst_n) begin
+        if (HELPERS && reset_n) begin
           h_live_fits :
           assert (!live[r][i].valid || class_fits(live[r][i].ram, live[r][i].block_class, POOLS));
         end
@@ -427,10 +476,13 @@ module plm_holdback_formal
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (reset_n) begin
       c_handed : cover (handed.valid);
       c_held : cover (released && !watch_immediate_q);
       c_reused : cover (handed.valid && overlaps(handed, reused_q) && !watch_immediate_q);
+      c_reused_full :
+      cover (LOOKUP_STEP == 1 || (handed.valid && overlaps(handed, reused_q) &&
+          !watch_immediate_q && reused_depth_q == SEQ_W'(MAX_IN_FLIGHT)));
       c_root_held : cover (!DUAL_STACK || (released && !watch_immediate_q && watch_side_q));
     end
   end

@@ -118,7 +118,7 @@ Test command: `make -k -j$(nproc) -Otarget lint elab test formal mutants coverag
 | `make test` | unit tests of the allocator, register block, banks, expansion, tiled RAM, part-two walk, IPv6 probe and root unit, the plm_core and plm_v4 top-level tests, and the dual-stack core and plm_ds top tests, on fixed seeds, with assertions on and random initial state |
 | `make formal` | SymbiYosys proofs of response order and latency and of hold-back for plm_v4 and plm_ds, and their SVA in Verilator |
 | `make mutants` | the planted faults of `dv/mutants/table.tsv`, each rebuilt from the test build and run on its test |
-| `make formal-faults` | the planted faults of `formal/faults.tsv`, each applied to a copy of the sources and run on a bounded proof task or in the formal simulation (outside CI, about 6 minutes) |
+| `make formal-faults` | the planted faults of `formal/faults.tsv`, each applied to a copy of the sources and run on a bounded proof task (outside CI, F1 and F4 take about 2 minutes together) |
 | `make mutant-M07` | one row of the mutant table |
 | `make test-load` | full-size load of 524,288 generated routes with lookups running (about 35 minutes) |
 | `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes on its own build at -O2 (about 3 hours of one core) |
@@ -195,7 +195,7 @@ others were measured as stated.
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
 | plm_ds result RAM alone (410 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached: the one run, with a single advance register for the RAM and groups of 16 rows, was stopped in clock tree repair at -1,820 ps setup (WC). After detailed placement -2,335 ps (advance to the re-read selects) and -966 ps (group outputs through the final select), hold +4.2 ps (BC). The RTL has since taken an advance copy per group of 8 rows, not yet run (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
-| Hold-back proof | proved | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 14 (12 with a free advance) | `make formal` |
+| Hold-back proof | proved, plm_ds block ownership past its lookup depth | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 16 (14 with a free advance), with lookups accepted and retired in bursts of up to 32, so every number in flight up to the lookup depth is reached. Missed for plm_ds ownership, whose 16 cycles fall short of the 32-cycle lookup depth | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 17.6 M states (pipeline model on the new schedule); IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28). The six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches | `make mutants` |
 
@@ -214,13 +214,13 @@ others were measured as stated.
 - Seven cover points of the test plan are hit by no top-level test, so their outcomes are shown only in unit tests or not at all: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths, a cuckoo walk of four moves, and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64. They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux, so the tests of those two units have not been shown to catch a planted fault.
-- Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 14 (12) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds, because the free lists live in the RAMs where induction cannot reach them. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
+- Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 16 (14) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds. The free lists live in the RAMs, where k-induction would need invariants over their links and the free state RAM that have not been written, and each cycle beyond about 8 doubles the time of a bounded run. Because the lookup counts move in bursts of up to 32, the runs do hold and release blocks with up to 32 lookups in flight, which catches the planted early release F1, but they do not cover 32 cycles of allocator activity. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
 - A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
 - The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
 - The bound checkers of the bank, expansion, segment, FIFO and register units see only part of their unit's state, so some faults pass them. The segment checker remembers the last write to 64 addresses of each RAM and its slot-read property never applies to the prefix RAM, the bank checker compares the stash only with the buckets that a probe reads, and the register checker takes the interrupt from the IRQ_STATUS and IRQ_ENABLE flops, which restates the line that drives it.
 - The CI command has not been timed on an idle machine or on two cores. On an 8-core machine shared with a layout run and a load run it took 42 minutes and 197 minutes of CPU, so a 2-core machine needs at least about 100 minutes, close to the 120-minute CI limit, and the 8-core time on an idle machine is not known to be under the half hour aimed at. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
-- `make formal` runs twelve proof tasks, about 20 minutes of CPU in all, because every proof has a plm_v4 and a plm_ds task. The two plm_v4 ownership tasks are the longest at about 4 minutes each.
+- `make formal` runs twelve proof tasks, about 20 minutes of CPU in all (23 minutes with the simulation), because every proof has a plm_v4 and a plm_ds task. The plm_ds ownership task with a free advance is the longest at about 5 minutes, and the plm_v4 one takes about 4.
 - The dual-stack core testbench build waits on one large C++ file, because the steps of `v6_merge_budget` share their variables and Verilator keeps them in one function of about 39,000 lines. `v6_same_path` alone runs about 9 minutes.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
 - The mutant rows that name `random` or `drain_empty` run on the full-size build, because those tests get no-space refusals in the small build.
