@@ -814,6 +814,12 @@ AXI4-Lite register block. The lookup driver, the lookup monitor, the scoreboard
 and the reference model are the ones of the plm_core testbench, so a response
 is judged exactly as it is there. Only the command side is new.
 
+The plm_v4 bench is built with ``PLM_MACROS``, so every RAM above 4,096 bits
+is tiled from the fakeram7_2048x39 model (rtl/models) at the full plm_v4
+depths, with its row groups, request registers and re-reads in frozen
+cycles, as synthesis builds it. The plm_core and dual-stack benches build
+their RAMs as flops.
+
 Testbench
 ~~~~~~~~~
 

@@ -19,7 +19,9 @@ DV4_TB := dv/model/plm_ref_pkg.sv \
           $(DV_COVER_SRC)
 DV4_TB_DEPS := $(DV4_TB) dv/tb/plm_v4_tb_tests.svh dv/coverage.vlt
 
-DV4_VFLAGS := --cc --exe --main --timing --assert $(DV_COVERAGE) $(DV_SPLIT) \
+# The plm_v4 bench builds every RAM above 4,096 bits from the macro model, so
+# that the tiled plm_ram runs with the rest of the design
+DV4_VFLAGS := --cc --exe --main --timing --assert $(DV_COVERAGE) $(DV_SPLIT) +define+PLM_MACROS \
               --x-initial unique --x-assign unique \
               --timescale 1ns/1ps --top-module plm_v4_tb_top -Idv/tb \
               -Wno-fatal -Wno-lint -Wno-style

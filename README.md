@@ -210,7 +210,7 @@ others were measured as stated.
 - The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
 - Every flop takes its synchronous reset straight from the `rst_n` port, so a layout must build a reset tree, which the RTL does not provide (the result RAM harness registers its reset at the port for this reason).
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
-- The top-level tests build every RAM as flops, so the tiled form of plm_ram (row groups, request registers, re-reads in frozen cycles) is shown only by `unit_ram` with the macro model, never with the rest of the design.
+- Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
 - No netlist has been simulated up to a lookup, because `make netlist` has never completed, so a synthesis fault or an unknown value that shows only after the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
