@@ -138,15 +138,20 @@ full-size tests. None of them keeps a copy of a table RAM.
        underflow, entries leave in the order they came in, the head is held
        until it is popped
    * - plm_csr_check
-     - open requests of each channel and the accepted addresses
+     - open requests of each channel, the accepted addresses, every register
+       but the occupancy copies as the bus writes and the core events set
+       it, and both FIFOs as queues of the pushed commands and the entered
+       completions
      - ready stays low from an accepted beat until its response has gone, one
        response per request and never in the cycle of the request, response
-       codes from the register map and the command FIFO level, ID, VERSION,
-       CMD_PUSH and CPL_POP read values, a pop takes one completion and a
-       push adds one command, a refused push sets PUSH_ERROR
+       codes from the register map and the modelled command FIFO level, every
+       read value other than occupancy equal to the model, commands leave in
+       push order with the staged fields, completion ready follows the
+       modelled level, ``irq`` follows the modelled IRQ_STATUS and
+       IRQ_ENABLE, registered selects one-hot and in agreement with the map
    * - plm_segment_check
-     - the last write to 64 addresses of each segment RAM, picked by the low
-       address bits
+     - the last write to 1,024 addresses of each segment RAM, picked by the
+       low address bits
      - a slot read, and the candidate and root pointer of a lookup in stage
        3, return the last write to their address, and read data comes
        exactly in the advancing cycle after a slot read
@@ -154,17 +159,34 @@ full-size tests. None of them keeps a copy of a table RAM.
      - whether the command in flight has written
      - a command that does not return ok writes nothing, every write is taken
        before the completion, writes stay in the range with the word the
-       opcode calls for, one sweep after reset in address order
+       opcode calls for and rise in address order within a command, one sweep
+       after reset in address order
    * - plm_hash_bank_check
      - the stash as written through its update port
      - stash flops, used count and free entry equal to the writes, keys
-       unique, no stash key in a bucket that a probe reads, every lookup
-       answer equal to the hit among the eight bucket entries and the stash
+       unique, no stash key in a bucket that a probe or the update side reads
+       or that the update side writes, every lookup answer equal to the hit
+       among the eight bucket entries and the stash
    * - plm_update_bank_check
-     - the valid bit of every bucket entry as written through the ports
+     - the valid bit of every bucket entry as written through the ports,
+       the stash of each bank as we write it, and the two home buckets of the
+       operation in flight as first read
      - ``bank_entries`` equal to the valid entries whenever no operation is
        in flight, one sweep after reset in index order, a cuckoo move
-       overwrites an entry only after its new place has been written
+       overwrites an entry only after its new place has been written, a find,
+       remove or modify reports exactly the entry that its home buckets or the
+       stash hold, and a place comes with a key that neither holds
+
+The models stay small, so each checker sees only part of its unit. The
+register checker does not model the occupancy copies. A bucket that neither a
+probe nor the update side touches is never compared with the stash, and the
+update bank checker judges an operation only by the home buckets it read. The
+expansion checker does not know which entries of a range must change, so a
+run that skips an entry passes it and is left to the lookups of the
+testbench. The segment checker knows only the addresses still in its table,
+and its slot-read property never applies to the prefix RAM, because the
+expansion unit only writes that RAM. How many lookups of a test find their
+address in the table of 1,024 entries has not been measured.
 
 Readings of the specification
 -----------------------------

@@ -23,6 +23,10 @@ module plm_hash_bank_check
     input logic                                                          stash_write_valid,
     input logic [   KEY_BITS-1:0]                                        stash_write_key,
     input logic [  DATA_BITS-1:0]                                        stash_write_data,
+    input logic [            1:0]                                        port_req,
+    input logic [            1:0]                                        port_write,
+    input logic [            1:0][BUCKET_WAYS-1:0][KEY_BITS+DATA_BITS:0] port_wdata,
+    input logic [            1:0]                                        port_rvalid,
     input logic [   KEY_BITS-1:0]                                        query_key,
     input logic                                                          query_valid,
     input logic                                                          query_hit,
@@ -113,6 +117,42 @@ module plm_hash_bank_check
               )) begin
             stash_in_bucket = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // The same rule for every bucket word that the update side reads or writes
+  // through the slot ports. A write is judged against the stash as it stands
+  // after a stash write of the same advance.
+  entry_t [1:0][BUCKET_WAYS-1:0] port_word;
+  logic   [1:0]                  read_in_stash;
+  logic   [1:0]                  write_in_stash;
+
+  assign port_word = port_wdata;
+
+  function automatic logic stash_holds(input logic [KEY_BITS-1:0] key, input logic after_write);
+    for (int entry = 0; entry < STASH_DEPTH; entry++) begin
+      if (after_write && advance && stash_write && STASH_IDX_W'(entry) == stash_write_index) begin
+        if (stash_write_valid && same_key(stash_write_key, key)) return 1'b1;
+      end else if (model_valid_q[entry] && same_key(model_key_q[entry], key)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    read_in_stash  = '0;
+    write_in_stash = '0;
+    for (int sub = 0; sub < 2; sub++) begin
+      for (int way = 0; way < BUCKET_WAYS; way++) begin
+        if (port_rvalid[sub] && bucket[sub][way].valid && stash_holds(bucket[sub][way].key, 1'b0)) begin
+          read_in_stash[sub] = 1'b1;
+        end
+        if (slot && port_req[sub] && port_write[sub] && port_word[sub][way].valid
+            && stash_holds(port_word[sub][way].key, 1'b1)) begin
+          write_in_stash[sub] = 1'b1;
         end
       end
     end
@@ -299,6 +339,14 @@ module plm_hash_bank_check
   assert property (@(posedge clk) disable iff (!rst_n) advance && probe_compare_q |-> !stash_in_bucket)
   else $error("%m: a key of the stash also sits in one of its buckets");
 
+  a_stash_not_in_slot_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_in_stash == '0)
+  else $error("%m: a bucket read by the update side holds a key of the stash");
+
+  a_stash_not_in_slot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_in_stash == '0)
+  else $error("%m: a bucket write puts a key of the stash into a bucket");
+
   a_stash_masked :
   assert property (@(posedge clk) disable iff (!rst_n)
     stash_write && stash_write_valid |-> (stash_write_key & ~PREFIX_MASK) == '0)
@@ -328,6 +376,10 @@ bind plm_hash_bank plm_hash_bank_check #(
     .stash_write_valid (stash.write_valid),
     .stash_write_key   (stash.write_key),
     .stash_write_data  (stash.write_data),
+    .port_req          (port_req),
+    .port_write        (port_write),
+    .port_wdata        (port_wdata),
+    .port_rvalid       ({sub1_port.rvalid, sub0_port.rvalid}),
     .query_key         (stash.query_key),
     .query_valid       (stash.query_valid),
     .query_hit         (stash.query_hit),

@@ -34,7 +34,7 @@ module plm_segment_check
 
   // Recent writes are kept in a small direct-mapped table, and a read of an
   // address found there must return what was written
-  localparam int unsigned RECENT = 64;
+  localparam int unsigned RECENT = 1024;
   localparam int unsigned RECENT_W = $clog2(RECENT);
   localparam int unsigned LAST = LAT_SEG - 1;
 

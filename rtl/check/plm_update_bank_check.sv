@@ -30,8 +30,11 @@ module plm_update_bank_check
     input logic [          1:0][     INDEX_W-1:0] sub_addr,
     input logic [          1:0][      WORD_W-1:0] sub_wdata,
     input logic                                   stash_write,
+    input logic [STASH_IDX_W-1:0]                 stash_index,
+    input logic [       WORD_W/BUCKET_WAYS-1:0]   stash_entry,
     input logic [          1:0]                   read_pending,
     input logic [          1:0]                   sub_rvalid,
+    input logic [          1:0][      WORD_W-1:0] sub_rdata,
     input logic                                   sweep_busy,
     input logic [          3:0]                   state,
     input logic                                   executing,
@@ -385,6 +388,108 @@ module plm_update_bank_check
     end
   end
 
+  // Op results against the home buckets and the stash. The first read of
+  // each sub-table after an op starts is its home bucket, and the stash is
+  // modelled from our own writes to it. Both are taken before the op writes,
+  // so a find, remove or modify must report exactly what they hold, and a
+  // place must come with a key that neither holds.
+  entry_t [BANKS-1:0][STASH_DEPTH-1:0] stash_model_q;
+  entry_t stash_written;
+
+  assign stash_written = stash_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int entry = 0; entry < STASH_DEPTH; entry++) stash_model_q[b][entry].valid <= 1'b0;
+      end
+    end else if (advance && stash_write) begin
+      stash_model_q[op_bank][stash_index] <= stash_written;
+    end
+  end
+
+  logic                 op_seen_q;
+  logic [          1:0] home_wait_q;
+  bucket_t [1:0]        home_word_q;
+  logic                 stash_found_q;
+  logic [DATA_BITS-1:0] stash_found_data_q;
+  logic                 stash_found;
+  logic [DATA_BITS-1:0] stash_found_data;
+  bucket_t [1:0]        read_word;
+
+  assign read_word = sub_rdata;
+
+  always_comb begin
+    stash_found = 1'b0;
+    stash_found_data = '0;
+    for (int entry = 0; entry < STASH_DEPTH; entry++) begin
+      if (stash_model_q[op_bank][entry].valid && stash_model_q[op_bank][entry].key == op_key) begin
+        stash_found = 1'b1;
+        stash_found_data = stash_model_q[op_bank][entry].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_seen_q   <= 1'b0;
+      home_wait_q <= '0;
+    end else begin
+      op_seen_q <= op_req && !sweep_busy;
+      if (op_req && !sweep_busy && !op_seen_q) begin
+        home_wait_q        <= 2'b11;
+        stash_found_q      <= stash_found;
+        stash_found_data_q <= stash_found_data;
+      end else if (advance) begin
+        for (int s = 0; s < 2; s++) begin
+          if (home_wait_q[s] && sub_rvalid[s]) begin
+            home_wait_q[s] <= 1'b0;
+            home_word_q[s] <= read_word[s];
+          end
+        end
+      end
+    end
+  end
+
+  logic                 home_found;
+  logic [DATA_BITS-1:0] home_found_data;
+
+  always_comb begin
+    home_found = 1'b0;
+    home_found_data = '0;
+    for (int s = 1; s >= 0; s--) begin
+      for (int way = BUCKET_WAYS - 1; way >= 0; way--) begin
+        if (home_word_q[s][way].valid && home_word_q[s][way].key == op_key) begin
+          home_found = 1'b1;
+          home_found_data = home_word_q[s][way].data;
+        end
+      end
+    end
+  end
+
+  a_home_read :
+  assert property (@(posedge clk) disable iff (!rst_n) op_done |-> home_wait_q == '0)
+  else $error("op done before both home buckets were read");
+
+  a_op_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_done && op_op != BANK_PLACE |-> op_found == (home_found || stash_found_q)
+        && (!op_found || op_found_data == (home_found ? home_found_data : stash_found_data_q)))
+  else
+    $error(
+        "key %h: found %0b data %h, home buckets %0b, stash %0b",
+        op_key,
+        op_found,
+        op_found_data,
+        home_found,
+        stash_found_q
+    );
+
+  a_place_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_done && op_op == BANK_PLACE |-> !home_found && !stash_found_q)
+  else $error("place of key %h, which the bank already holds", op_key);
+
   // Frozen cycles
   a_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(
@@ -424,8 +529,11 @@ bind plm_update_bank plm_update_bank_check #(
     .sub_addr      (sub_addr_q),
     .sub_wdata     (sub_wdata_q),
     .stash_write   (stash_write_q),
+    .stash_index   (stash_index_q),
+    .stash_entry   (stash_entry_q),
     .read_pending  (read_pending_q),
     .sub_rvalid    (sub_rvalid),
+    .sub_rdata     (sub_rdata),
     .sweep_busy    (sweep_busy),
     .state         (state_q),
     .executing     (state_q == S_EXECUTE),

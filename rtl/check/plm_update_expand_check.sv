@@ -136,6 +136,25 @@ module plm_update_expand_check
         ? (port_wdata.valid ? port_wdata.len < cmd_len : port_wdata == '0)
         : (port_wdata.valid && port_wdata.len == cmd_len && port_wdata.nh == op_cmd.nh)));
 
+  // A run visits its range once, in address order, so every write of one
+  // command lands above the one before it
+  logic                   run_wrote_q;
+  logic [PORT_ADDR_W-1:0] run_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !op_req || sweep_busy) begin
+      run_wrote_q <= 1'b0;
+    end else if (advance && port_req && port_slot) begin
+      run_wrote_q <= 1'b1;
+      run_last_q  <= port_addr;
+    end
+  end
+
+  a_run_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_req && port_slot && !sweep_busy && run_wrote_q |-> port_addr > run_last_q)
+  else $error("%m: write to %h after %h in one command", port_addr, run_last_q);
+
   // Frozen cycles
   a_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) !advance |=> $stable(
