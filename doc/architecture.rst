@@ -387,10 +387,24 @@ The output-ready term is computed once, next to the output buffer, and
 loaded into a separate advance register in every unit. The next slot phase
 and the initialization flag are likewise computed once and loaded into a
 phase register and an initialization register in every unit. Every copy
-loads from the same term and takes reset from the same flop stage, so the
-copies agree in every cycle, which a bound checker asserts. No advance or
-phase register then drives more than one unit, and each of the three terms
-is a single net with one load per copy.
+loads from the same term and resets with its own unit, so the copies agree
+in every cycle, which a bound checker asserts. No advance or phase register
+then drives more than one unit, and each of the three terms is a single net
+with one load per copy.
+
+Reset is distributed the same way. Every unit of plm_core (each unit with a
+pipe copy, the front end, and each RAM port mux and the allocator mux) has
+its own register that loads ``rst_n`` in every cycle, and the unit and its
+pipe copy take their synchronous reset from it. The register block has one
+in the top. The port then drives 13 flops in plm_v4 and 27 in plm_ds
+instead of every reset flop of the block, and each copy drives only its own
+unit. Because every copy is exactly one register from the port, all units
+enter and leave reset in the same cycle, one cycle after ``rst_n``, and the
+copy checker asserts that every copy of plm_core equals ``rst_n`` of the
+cycle before. The handshake outputs of
+plm_core and the AXI handshakes and interrupt of the tops are also gated by
+``rst_n`` itself. That keeps them low in the first cycle of reset, which the
+units see only one cycle later, and costs one gate per output on the port.
 
 Each advance pushes one entry into a two-entry output buffer, bubbles
 included, and each cycle with the output ready pops one. A bubble at the head
@@ -650,12 +664,15 @@ specified in doc/interface.rst.
 Reset and initialization
 ------------------------
 
-Reset clears all control state. After reset the update units run an
-initialization sweep that writes every segment entry and every bank bucket
-empty and clears the private copy, using every advancing cycle. Stash valid
-bits, allocator registers and the high-water pointers are reset, so the
-allocator never reads its private state above the high-water pointer. The
-lookup port stays not ready until the sweep ends.
+Reset clears all control state, one cycle after ``rst_n`` as described under
+Freeze and the output buffer, so ``rst_n`` must be low for at least two
+cycles for the status outputs to show their reset values by the time it
+rises. After reset the update units run an initialization sweep that writes
+every segment entry and every bank bucket empty and clears the private copy,
+using every advancing cycle. Stash valid bits, allocator registers and the
+high-water pointers are reset, so the allocator never reads its private
+state above the high-water pointer. The lookup port stays not ready until
+the sweep ends.
 
 Sequence numbers
 ----------------

@@ -13,16 +13,52 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk``, with a target of 425 MHz. ``rst_n`` is a
-synchronous active-low reset. While ``rst_n`` is low no port accepts a
-transfer: ``req_ready`` and ``cmd_ready`` are low, and ``resp_valid`` and
-``cpl_valid`` are low from the first cycle of reset. Lookups and commands in
-flight when reset is asserted are lost and produce no response or completion.
-After reset the table is empty.
+synchronous active-low reset and must be held low for at least two cycles.
+Every unit takes it through a register of its own, so the registers of the
+block reset one cycle after the port and leave reset one cycle after
+``rst_n`` rises. The handshake outputs (``req_ready``, ``cmd_ready``,
+``resp_valid`` and ``cpl_valid``) are also gated by ``rst_n`` itself, so they
+are low from the first cycle in which ``rst_n`` is low.
 
-After reset the core runs an initialization sweep. ``init_busy`` is high from
-reset until the sweep ends, and ``req_ready`` and ``cmd_ready`` stay low until
-then. The sweep steps only in cycles where the pipeline advances (see below),
-and takes 65,536 such cycles plus at most four.
+The table below follows a reset in which ``rst_n`` is low in cycles 0 to
+n - 1 and high from cycle n, with n at least 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``rst_n``
+     - Registers, ``init_busy`` and occupancy ports
+     - Handshake outputs
+   * - 0 and 1
+     - low
+     - still running as before the reset
+     - low
+   * - 2 to n - 1
+     - low
+     - reset values
+     - low
+   * - n
+     - high
+     - reset values
+     - low
+   * - n + 1 on
+     - high
+     - running from the reset values
+     - ``req_ready`` and ``cmd_ready`` low until the sweep ends
+
+Lookups and commands in flight when ``rst_n`` falls are lost and produce no
+response or completion, and a lookup or command presented in cycles 0 to n
+is not accepted. After reset the table is empty. A single cycle of ``rst_n``
+low (n = 1) still resets every register, but ``init_busy`` and the occupancy
+ports then show their old values in cycle 1, the first with ``rst_n`` high,
+and their reset values from cycle 2.
+
+After reset the core runs an initialization sweep, starting in cycle n + 1.
+``init_busy`` is high from cycle 2 until the sweep ends, and ``req_ready``
+and ``cmd_ready`` stay low until then. The sweep steps only in cycles where
+the pipeline advances (see below), and takes 65,536 such cycles plus at most
+four, counted from cycle n.
 
 Ports
 -----
@@ -304,7 +340,8 @@ described above, with these differences.
   against its /32 when its last prefix there is deleted.
 - Latency is 32 counted cycles (31 with ``resp_ready`` held high) for both
   families.
-- The initialization sweep takes 131,072 advancing cycles plus at most four.
+- The initialization sweep takes 131,072 advancing cycles plus at most four,
+  counted from the first cycle with ``rst_n`` high.
 - The occupancy ports cover every bank and node RAM, as listed below.
 
 .. list-table::
@@ -811,12 +848,18 @@ Reset
 ~~~~~
 
 ``rst_n`` is the synchronous active-low reset of the whole block, shared with
-the core. While it is low no AXI transfer is accepted (``AWREADY``,
-``WREADY`` and ``ARREADY`` low) and ``BVALID`` and ``RVALID`` are low. A
-request in flight when reset is asserted gets no response, and both FIFOs are
-emptied. Every register returns to its reset value, and ``irq`` is low from the
-cycle after reset is asserted.
+the core. The register block takes it through its own register, like the
+units of the core, so it resets and leaves reset in the same cycles as the
+core (section Clock and reset). No AXI transfer is accepted (``AWREADY``,
+``WREADY`` and ``ARREADY`` low), and ``BVALID``, ``RVALID`` and ``irq`` are
+low, from the first cycle in which ``rst_n`` is low until the first cycle in
+which it is high, both included. A request in flight when ``rst_n`` falls
+gets no response, and both FIFOs are emptied. Every register returns to its
+reset value.
 
-The slave accepts transfers from the first cycle after reset. Commands can be
-pushed during the initialization sweep and wait in the command FIFO until the
-sweep ends (STATUS.INIT_BUSY reads 1 until then).
+The slave accepts transfers from the second cycle in which ``rst_n`` is high
+(cycle n + 1 in the table of section Clock and reset). A master that raises a
+valid in the first cycle with ``rst_n`` high sees its transfer accepted one
+cycle later. Commands can be pushed during the initialization sweep and wait
+in the command FIFO until the sweep ends (STATUS.INIT_BUSY reads 1 until
+then).

@@ -7,7 +7,12 @@ monitors record every transfer, and a scoreboard checks every response and
 every completion against a transaction-level reference model. The tests run
 under Verilator with ``--assert``, so the checker modules bound into the RTL
 fire as well, and they start from random initial state (``--x-initial unique
---x-assign unique`` and ``+verilator+rand+reset+2``).
+--x-assign unique`` and ``+verilator+rand+reset+2``). The one exception is
+the reset copy of every unit, which each top-level testbench holds low until
+the first clock edge has loaded ``rst_n`` into it. A copy that powered up
+high would let its unit run one cycle from random state, which is harmless
+in the block because reset follows, but the unit's checker would judge that
+state.
 
 Testbench
 ---------
@@ -906,13 +911,13 @@ Tests
        into a /4 insert, then short prefixes (/0 to /24) inserted and
        deleted on the fresh table, with the /0 and /8 inserted and deleted
        once more
-     - a write and two reads queued in reset are accepted in the first cycle
-       after it, STATUS reads 0x5 there and CPL_POP reads 0, ``irq`` low from
-       the cycle after reset is asserted, a /0 pushed in the sweep waits in
-       the FIFO and completes ok, a lookup held from the first cycle is
-       accepted at the first ``req_ready``, which comes 65,536 to 65,600
-       cycles after reset with ``resp_ready`` high, and every response and
-       status afterwards
+     - a write and two reads queued in reset are accepted in the second
+       cycle with ``rst_n`` high, STATUS reads 0x5 there and CPL_POP reads
+       0, ``irq`` low from the cycle after reset is asserted, a /0 pushed
+       in the sweep waits in the FIFO and completes ok, a lookup held from
+       the first cycle is accepted at the first ``req_ready``, which comes
+       65,536 to 65,600 cycles after reset with ``resp_ready`` high, and
+       every response and status afterwards
    * - v4_sink_waits
      - a response sink that raises ``resp_ready`` only after it sees
        ``resp_valid``, from reset, with 600 routes and 600 mixed commands
@@ -1212,7 +1217,8 @@ Tests
      - top
      - reset under traffic of both families, reset in the middle of an
        IPv6 2000::/3 insert, a write, two reads and an IPv6 lookup waiting
-       through reset and taken in the first cycle after it, an IPv6
+       through reset, the write and reads taken in the second cycle with
+       ``rst_n`` high and the lookup at the first ``req_ready``, an IPv6
        2400::/8 pushed in the sweep, the sweep length from the first
        ``req_ready``, then IPv6 prefixes of /0 to /48 and IPv4 /8 and /12
        inserted and deleted on the fresh table, with every route looked up

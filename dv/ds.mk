@@ -6,7 +6,7 @@ DS_KNOWN := dv/known_failures.txt
 DS_FILES ?= rtl/plm_ds.f
 
 DS_CHECKERS := $(filter-out $(shell cat $(DS_FILES) rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
-DS_RTL := -f $(DS_FILES) -f rtl/sim_models.f $(DS_CHECKERS)
+DS_RTL := -f $(DS_FILES) -f rtl/sim_models.f $(DS_CHECKERS) +define+PLM_CHECKERS
 DS_RTL_DEPS := $(shell cat $(DS_FILES) rtl/sim_models.f 2>/dev/null) $(DS_CHECKERS)
 
 DS_TB := dv/model/plm_ref_pkg.sv \

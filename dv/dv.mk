@@ -28,7 +28,7 @@ DV_UNIT_OPT := $(foreach setting,$(DV_OPT),-MAKEFLAGS $(setting))
 DV_UNIT_BUILD := dv/unit/build.sh $(DV_UNIT_OPT)
 
 DV_CHECKERS := $(filter-out $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
-DV_RTL ?= -f rtl/plm_v4.f -f rtl/sim_models.f $(DV_CHECKERS)
+DV_RTL ?= -f rtl/plm_v4.f -f rtl/sim_models.f $(DV_CHECKERS) +define+PLM_CHECKERS
 DV_RTL_DEPS ?= $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null) $(DV_CHECKERS)
 
 DV_TB := dv/model/plm_ref_pkg.sv \

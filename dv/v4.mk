@@ -5,7 +5,7 @@ DV4_JOBS ?= $(DV_JOBS)
 DV4_KNOWN := dv/known_failures.txt
 
 DV4_CHECKERS := $(filter-out $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null),$(wildcard rtl/check/*.sv))
-DV4_RTL := -f rtl/plm_v4.f -f rtl/sim_models.f $(DV4_CHECKERS)
+DV4_RTL := -f rtl/plm_v4.f -f rtl/sim_models.f $(DV4_CHECKERS) +define+PLM_CHECKERS
 DV4_RTL_DEPS := $(shell cat rtl/plm_v4.f rtl/sim_models.f 2>/dev/null) $(DV4_CHECKERS)
 
 DV4_TB := dv/model/plm_ref_pkg.sv \

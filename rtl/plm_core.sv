@@ -5,8 +5,9 @@
 // resolver. With DUAL_STACK set the IPv6 stages, the root hash and link banks
 // and the extra node RAMs are added, and every shared unit runs the plm_ds
 // schedule. Every unit steps with its own copy of the advance, slot phase and
-// initialization registers. Update writers share each node and result RAM
-// slot port through plm_mem_mux, the engine first and the allocator last.
+// initialization registers, and resets from its own register of rst_n. Update
+// writers share each node and result RAM slot port through plm_mem_mux, the
+// engine first and the allocator last.
 module plm_core
   import plm_pkg::*;
 #(
@@ -88,6 +89,21 @@ module plm_core
   localparam int unsigned COPY_BANK_LINK = 13;
   localparam int unsigned COPIES = DUAL_STACK ? 14 : 8;
 
+  // Reset copies: the units above by their pipe copy index, then the rest
+  localparam int unsigned RESET_FRONTEND = COPIES;
+  localparam int unsigned RESET_PL1_MUX = COPIES + 1;
+  localparam int unsigned RESET_PL2_MUX = COPIES + 2;
+  localparam int unsigned RESET_RESULT_MUX = COPIES + 3;
+  localparam int unsigned RESET_ALLOC_MUX = COPIES + 4;
+  localparam int unsigned RESET_PL3_MUX = COPIES + 5;
+  localparam int unsigned RESET_PL4_MUX = COPIES + 6;
+  localparam int unsigned RESET_QL2_MUX = COPIES + 7;
+  localparam int unsigned RESET_QL3_MUX = COPIES + 8;
+  localparam int unsigned RESET_QL4_MUX = COPIES + 9;
+  localparam int unsigned RESET_QL1_UPDATE_MUX = COPIES + 10;
+  localparam int unsigned RESET_QL1_MUX = COPIES + 11;
+  localparam int unsigned RESETS = DUAL_STACK ? COPIES + 12 : COPIES + 4;
+
   // Pipeline control and records
   plm_pipe_if frontend_pipe ();
   plm_pipe_if unit_pipe[COPIES] ();
@@ -146,6 +162,13 @@ module plm_core
   logic bank_sweep_busy;
   logic [V4_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
 
+  // Unit resets, and the handshakes of the units before the port gates
+  logic [RESETS-1:0] unit_rst_n;
+  logic frontend_req_ready;
+  logic resolver_resp_valid;
+  logic engine_cmd_ready;
+  logic engine_cpl_valid;
+
   // Single sources of the shared counts and the initialization flag
   logic [SEQ_W-1:0] accept_count;
   logic [SEQ_W-1:0] retire_count;
@@ -159,6 +182,26 @@ module plm_core
   logic [COPIES-1:0] copy_init;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Reset distribution. Every copy is one register from rst_n, so all units
+  // enter and leave reset together, one cycle after the port. A copy has no
+  // reset of its own and simply loads rst_n.
+  for (genvar i = 0; i < RESETS; i++) begin : g_reset
+    plm_keep_reg u_reset (
+        .clk  (clk),
+        .rst_n(1'b1),
+        .en   (1'b1),
+        .d    (rst_n),
+        .q    (unit_rst_n[i])
+    );
+  end
+
+  // The units see reset one cycle late, so rst_n itself holds the handshakes
+  // low from the first cycle of reset
+  assign req_ready  = rst_n && frontend_req_ready;
+  assign resp_valid = rst_n && resolver_resp_valid;
+  assign cmd_ready  = rst_n && engine_cmd_ready;
+  assign cpl_valid  = rst_n && engine_cpl_valid;
+
   // Pipeline control
   assign accept_count = frontend_pipe.accept_count;
   assign retire_count = unit_pipe[COPY_RESOLVER].retire_count;
@@ -169,7 +212,7 @@ module plm_core
   for (genvar i = 0; i < COPIES; i++) begin : g_pipe
     plm_pipe_copy u_pipe_copy (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n[i]),
         .output_ready(frontend_pipe.output_ready),
         .next_phase  (frontend_pipe.next_phase),
         .init_next   (init_next),
@@ -194,7 +237,7 @@ module plm_core
       .RESET_VALUE(1'b1)
   ) u_frontend_init (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_FRONTEND]),
       .en   (1'b1),
       .d    (init_next),
       .q    (frontend_pipe.init_busy)
@@ -206,7 +249,7 @@ module plm_core
       .RESET_VALUE(1'b1)
   ) u_status_init (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RESET_FRONTEND]),
       .en   (1'b1),
       .d    (init_next),
       .q    (init_busy)
@@ -215,13 +258,13 @@ module plm_core
   // Lookup pipeline
   plm_frontend u_frontend (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[RESET_FRONTEND]),
       .req_valid (req_valid),
-      .req_ready (req_ready),
+      .req_ready (frontend_req_ready),
       .req_key   (req_key),
       .req_family(req_family),
       .req_tag   (req_tag),
-      .resp_valid(resp_valid),
+      .resp_valid(resolver_resp_valid),
       .resp_ready(resp_ready),
       .pipe      (frontend_pipe),
       .lookup    (lookup)
@@ -231,7 +274,7 @@ module plm_core
       .DUAL_STACK(DUAL_STACK)
   ) u_segment (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[COPY_SEGMENT]),
       .pipe       (unit_pipe[COPY_SEGMENT]),
       .lookup     (lookup),
       .prefix_port(prefix_mem),
@@ -249,7 +292,7 @@ module plm_core
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_trie_walker (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[COPY_WALKER]),
       .pipe       (unit_pipe[COPY_WALKER]),
       .lookup     (lookup),
       .root       (seg_root),
@@ -268,7 +311,7 @@ module plm_core
       .BANK_BUCKETS(BANK_BUCKETS)
   ) u_hash_probe (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[COPY_PROBE]),
       .pipe     (unit_pipe[COPY_PROBE]),
       .lookup   (lookup),
       .gate     (gate),
@@ -281,14 +324,14 @@ module plm_core
       .DUAL_STACK(DUAL_STACK)
   ) u_resolver (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[COPY_RESOLVER]),
       .pipe      (unit_pipe[COPY_RESOLVER]),
       .lookup    (lookup),
       .seg_cand  (seg_cand),
       .trie_cand (trie_cand),
       .hash_cand (hash_cand),
       .v6_cand   (v6_cand),
-      .resp_valid(resp_valid),
+      .resp_valid(resolver_resp_valid),
       .resp_ready(resp_ready),
       .resp_tag  (resp_tag),
       .resp_hit  (resp_hit),
@@ -310,12 +353,12 @@ module plm_core
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_update_engine (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n[COPY_ENGINE]),
       .pipe            (unit_pipe[COPY_ENGINE]),
       .cmd_valid       (cmd_valid),
-      .cmd_ready       (cmd_ready),
+      .cmd_ready       (engine_cmd_ready),
       .cmd             (cmd),
-      .cpl_valid       (cpl_valid),
+      .cpl_valid       (engine_cpl_valid),
       .cpl_ready       (cpl_ready),
       .cpl             (cpl),
       .root_port       (root_mem),
@@ -342,7 +385,7 @@ module plm_core
       .DUAL_STACK(DUAL_STACK)
   ) u_update_expand (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[COPY_EXPAND]),
       .pipe       (unit_pipe[COPY_EXPAND]),
       .op         (short_op),
       .prefix_port(prefix_mem),
@@ -357,7 +400,7 @@ module plm_core
       .BANK_BUCKETS(BANK_BUCKETS)
   ) u_update_bank (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n[COPY_BANK]),
       .pipe        (unit_pipe[COPY_BANK]),
       .op          (bank_op),
       .bank_port   (bank_mem),
@@ -380,7 +423,7 @@ module plm_core
       .HOLDBACK_DEPTH(HOLDBACK_DEPTH)
   ) u_allocator (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[COPY_ALLOCATOR]),
       .pipe       (unit_pipe[COPY_ALLOCATOR]),
       .alloc      (pool_alloc),
       .pl1_port   (pl1_alloc),
@@ -399,7 +442,7 @@ module plm_core
   // Engine first on the part-one node and result RAMs of both builds
   plm_mem_mux u_pl1_mux (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RESET_PL1_MUX]),
       .primary  (pl1_engine),
       .secondary(pl1_alloc),
       .ram      (pl1_mem)
@@ -407,7 +450,7 @@ module plm_core
 
   plm_mem_mux u_pl2_mux (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RESET_PL2_MUX]),
       .primary  (pl2_engine),
       .secondary(pl2_alloc),
       .ram      (pl2_mem)
@@ -415,7 +458,7 @@ module plm_core
 
   plm_mem_mux u_result_mux (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RESET_RESULT_MUX]),
       .primary  (result_engine),
       .secondary(result_alloc),
       .ram      (result_mem)
@@ -474,7 +517,7 @@ module plm_core
         .QL4_DEPTH(QL4_DEPTH)
     ) u_trie_part2 (
         .clk     (clk),
-        .rst_n   (rst_n),
+        .rst_n   (unit_rst_n[COPY_PART2]),
         .pipe    (unit_pipe[COPY_PART2]),
         .lookup  (lookup),
         .root    (part2_root),
@@ -492,7 +535,7 @@ module plm_core
         .LINK_BUCKETS   (LINK_BUCKETS)
     ) u_hash_probe_v6 (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n[COPY_PROBE_V6]),
         .pipe        (unit_pipe[COPY_PROBE_V6]),
         .lookup      (lookup),
         .gate        (v6_gate),
@@ -512,7 +555,7 @@ module plm_core
         .LINK_BUCKETS(LINK_BUCKETS)
     ) u_update_root (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (unit_rst_n[COPY_ROOT]),
         .pipe         (unit_pipe[COPY_ROOT]),
         .fence_reached(fence_reached),
         .op           (root_op),
@@ -530,7 +573,7 @@ module plm_core
         .BANK_BUCKETS(V6_BANK_BUCKETS)
     ) u_update_bank_v6 (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n[COPY_BANK_V6]),
         .pipe        (unit_pipe[COPY_BANK_V6]),
         .op          (v6_bank_op),
         .bank_port   (v6_bank_mem),
@@ -547,7 +590,7 @@ module plm_core
         .BANK_BUCKETS(ROOT_BUCKETS)
     ) u_update_bank_root (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n[COPY_BANK_ROOT]),
         .pipe        (unit_pipe[COPY_BANK_ROOT]),
         .op          (root_bank_op),
         .bank_port   (root_bank_mem),
@@ -564,7 +607,7 @@ module plm_core
         .BANK_BUCKETS(LINK_BUCKETS)
     ) u_update_bank_link (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n[COPY_BANK_LINK]),
         .pipe        (unit_pipe[COPY_BANK_LINK]),
         .op          (link_bank_op),
         .bank_port   (link_bank_mem),
@@ -578,7 +621,7 @@ module plm_core
     // The engine and the root unit share the allocator, the engine first
     plm_alloc_mux u_alloc_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_ALLOC_MUX]),
         .primary  (alloc),
         .secondary(root_alloc),
         .allocator(pool_alloc)
@@ -587,7 +630,7 @@ module plm_core
     // Slot ports of the RAMs that only plm_ds has
     plm_mem_mux u_pl3_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_PL3_MUX]),
         .primary  (pl3_engine),
         .secondary(pl3_alloc),
         .ram      (pl3_mem)
@@ -595,7 +638,7 @@ module plm_core
 
     plm_mem_mux u_pl4_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_PL4_MUX]),
         .primary  (pl4_engine),
         .secondary(pl4_alloc),
         .ram      (pl4_mem)
@@ -603,7 +646,7 @@ module plm_core
 
     plm_mem_mux u_ql2_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_QL2_MUX]),
         .primary  (ql2_engine),
         .secondary(ql2_alloc),
         .ram      (ql2_mem)
@@ -611,7 +654,7 @@ module plm_core
 
     plm_mem_mux u_ql3_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_QL3_MUX]),
         .primary  (ql3_engine),
         .secondary(ql3_alloc),
         .ram      (ql3_mem)
@@ -619,7 +662,7 @@ module plm_core
 
     plm_mem_mux u_ql4_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_QL4_MUX]),
         .primary  (ql4_engine),
         .secondary(ql4_alloc),
         .ram      (ql4_mem)
@@ -628,7 +671,7 @@ module plm_core
     // QL1: engine, then the root unit, then the allocator
     plm_mem_mux u_ql1_update_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_QL1_UPDATE_MUX]),
         .primary  (ql1_engine),
         .secondary(ql1_root),
         .ram      (ql1_update)
@@ -636,7 +679,7 @@ module plm_core
 
     plm_mem_mux u_ql1_mux (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n[RESET_QL1_MUX]),
         .primary  (ql1_update),
         .secondary(ql1_alloc),
         .ram      (ql1_mem)

@@ -67,6 +67,15 @@ module plm_ds
   logic [     DS_POOLS-1:0][       RES_PTR_W:0] pool_words_used;
   logic [DS_BANK_COUNT-1:0][BANK_ENTRIES_W-1:0] bank_entries;
 
+  // Register block reset and its handshakes before the port gates
+  logic csr_rst_n;
+  logic csr_awready;
+  logic csr_wready;
+  logic csr_bvalid;
+  logic csr_arready;
+  logic csr_rvalid;
+  logic csr_irq;
+
   plm_core #(
       .DUAL_STACK     (1),
       .PL1_DEPTH      (PL1_DEPTH),
@@ -110,29 +119,48 @@ module plm_ds
       .bank_entries   (bank_entries)
   );
 
+  // The register block takes its reset one register from rst_n, like every
+  // unit of the core
+  plm_keep_reg u_csr_reset (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .en   (1'b1),
+      .d    (rst_n),
+      .q    (csr_rst_n)
+  );
+
+  // rst_n itself holds the AXI handshakes and the interrupt low from the
+  // first cycle of reset, before the register block has seen it
+  assign s_axi_awready = rst_n && csr_awready;
+  assign s_axi_wready  = rst_n && csr_wready;
+  assign s_axi_bvalid  = rst_n && csr_bvalid;
+  assign s_axi_arready = rst_n && csr_arready;
+  assign s_axi_rvalid  = rst_n && csr_rvalid;
+  assign irq           = rst_n && csr_rst_n && csr_irq;
+
   plm_csr #(
       .DUAL_STACK(1)
   ) u_csr (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (csr_rst_n),
       .s_axi_awvalid  (s_axi_awvalid),
-      .s_axi_awready  (s_axi_awready),
+      .s_axi_awready  (csr_awready),
       .s_axi_awaddr   (s_axi_awaddr),
       .s_axi_wvalid   (s_axi_wvalid),
-      .s_axi_wready   (s_axi_wready),
+      .s_axi_wready   (csr_wready),
       .s_axi_wdata    (s_axi_wdata),
       .s_axi_wstrb    (s_axi_wstrb),
-      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bvalid   (csr_bvalid),
       .s_axi_bready   (s_axi_bready),
       .s_axi_bresp    (s_axi_bresp),
       .s_axi_arvalid  (s_axi_arvalid),
-      .s_axi_arready  (s_axi_arready),
+      .s_axi_arready  (csr_arready),
       .s_axi_araddr   (s_axi_araddr),
-      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rvalid   (csr_rvalid),
       .s_axi_rready   (s_axi_rready),
       .s_axi_rdata    (s_axi_rdata),
       .s_axi_rresp    (s_axi_rresp),
-      .irq            (irq),
+      .irq            (csr_irq),
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd            (cmd),

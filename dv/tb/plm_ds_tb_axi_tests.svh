@@ -451,9 +451,9 @@ endtask
 
 // Reset, then check the accesses of the first cycle and the sweep
 task automatic check_first_cycle(string where, string what, longint handshake_cycle);
-  if (handshake_cycle != release_cycle)
+  if (handshake_cycle != release_cycle + 1)
     board.error(cycle, $sformatf(
-                "%s: %s accepted in cycle %0d, reset ended for cycle %0d",
+                "%s: %s accepted in cycle %0d, rst_n rose for cycle %0d",
                 where,
                 what,
                 handshake_cycle,
@@ -474,7 +474,8 @@ task automatic first_accesses_checked(string where);
   assert_reset();
   repeat (3) @(posedge clk);
 
-  // Queued in reset, so they are presented in the first cycle after it
+  // Queued in reset, so they are presented as rst_n rises and accepted in the
+  // next cycle, the first one the register block runs
   write_id = u_commands.u_master.write_start(REG_CMD_NH, 32'h5a5a5);
   status_id = u_commands.u_master.read_start(REG_STATUS);
   pop_id = u_commands.u_master.read_start(REG_CPL_POP);

@@ -88,6 +88,28 @@ module plm_ds_tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The reset copies of the units power up at random like every flop, and a
+  // copy that starts high lets its unit's checker judge random state at the
+  // first edge. They are held low until that edge has loaded rst_n into them.
+  // A gate-level build has no checkers and no copies by these names.
+`ifdef PLM_CHECKERS
+  initial begin
+`ifdef PLM_DS_CORE
+    force u_core.unit_rst_n = '0;
+    @(posedge clk);
+    @(negedge clk);
+    release u_core.unit_rst_n;
+`else
+    force u_ds.u_core.unit_rst_n = '0;
+    force u_ds.csr_rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    release u_ds.u_core.unit_rst_n;
+    release u_ds.csr_rst_n;
+`endif
+  end
+`endif
+
 `ifdef PLM_DS_CORE
   logic                                           cmd_valid;
   logic                                           cmd_ready;

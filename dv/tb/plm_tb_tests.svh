@@ -160,7 +160,7 @@ task automatic test_reset();
   insert_route(16, ip(10, 1, 0, 0), 13);
   insert_route(12, ip(10, 16, 0, 0), 14);
   repeat (200) @(posedge clk);
-  reset_core(1 + $urandom_range(4));
+  reset_core(2 + $urandom_range(3));
   wait_init();
   insert_route(8, ip(10, 0, 0, 0), 15);
   insert_route(0, 0, 16);
@@ -210,7 +210,7 @@ task automatic test_reset_random();
     // The sweep steps only in advancing cycles, so keep resp_ready mostly high
     u_lookups.ready_percent  = 90;
     u_commands.ready_percent = 100;
-    reset_core(1 + $urandom_range(3));
+    reset_core(2 + $urandom_range(2));
     wait_init();
     wait_commands();
     wait_lookups();

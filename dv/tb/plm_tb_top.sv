@@ -59,6 +59,19 @@ module plm_tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The reset copies of the units power up at random like every flop, and a
+  // copy that starts high lets its unit's checker judge random state at the
+  // first edge. They are held low until that edge has loaded rst_n into them.
+  // A gate-level build has no checkers and no copies by these names.
+`ifdef PLM_CHECKERS
+  initial begin
+    force u_core.unit_rst_n = '0;
+    @(posedge clk);
+    @(negedge clk);
+    release u_core.unit_rst_n;
+  end
+`endif
+
   // Design
   plm_core #(
       .PL1_DEPTH   (PL1_DEPTH),

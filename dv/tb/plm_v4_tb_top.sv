@@ -100,6 +100,21 @@ module plm_v4_tb_top;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The reset copies of the units power up at random like every flop, and a
+  // copy that starts high lets its unit's checker judge random state at the
+  // first edge. They are held low until that edge has loaded rst_n into them.
+  // A gate-level build has no checkers and no copies by these names.
+`ifdef PLM_CHECKERS
+  initial begin
+    force u_v4.u_core.unit_rst_n = '0;
+    force u_v4.csr_rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    release u_v4.u_core.unit_rst_n;
+    release u_v4.csr_rst_n;
+  end
+`endif
+
   // Design, small or full size
   localparam int unsigned PL1_DEPTH = SMALL ? SMALL_PL1_DEPTH : 30720;
   localparam int unsigned PL2_DEPTH = SMALL ? SMALL_PL2_DEPTH : 157696;

@@ -187,7 +187,7 @@ others were measured as stated.
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline | `make test-ds-load` |
-| Initialization sweep | | 65,538 advancing cycles (plm_v4), 131,074 (plm_ds) | `make test` (reset, every dual-stack core test) |
+| Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit. The other 7 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
@@ -206,7 +206,7 @@ others were measured as stated.
 - A depth changed in plm_ds_pkg must also be changed in the dual-stack testbench, because its core form passes its own PL1, PL2 and result depths to plm_core and its occupancy reports carry their own depth list.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
 - The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
-- Every flop takes its synchronous reset straight from the `rst_n` port, so a layout must build a reset tree, which the RTL does not provide (the result RAM harness registers its reset at the port for this reason).
+- Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset).
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - The top-level tests build every RAM as flops, so the tiled form of plm_ram (row groups, request registers, re-reads in frozen cycles) is shown only by `unit_ram` with the macro model, never with the rest of the design.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
