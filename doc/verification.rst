@@ -532,7 +532,8 @@ which come from ``make test-load``.
        updates per second)
    * - sweep
      - advancing cycles from reset release to ``init_busy`` low
-     - 65,537 to 65,539
+     - 65,539 in the reset test (65,537 to 65,539 on the RTL before the
+       reset copies)
    * - full-size load, 4 blocks per region
      - refused commands while the load test sends 524,288 generated routes
        and then deletes and inserts again 52,428 of them
