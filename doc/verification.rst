@@ -1799,7 +1799,8 @@ OpenROAD flow at a reduced size, with the flow settings of ``make synth``
 (slang frontend, ``-noabc``, ``PLM_MACROS``, the same constraints and
 libraries), and the netlist is written under build/netlist only. The flow
 configuration is syn/config_netlist.mk and the targets are in
-syn/netlist.mk.
+syn/netlist.mk. ``NETLIST_CORES`` (2 by default) sets the cores of the flow
+and the compile jobs of a plain ``make``.
 
 .. list-table::
    :header-rows: 1
@@ -1812,14 +1813,18 @@ syn/netlist.mk.
        buckets per bank sub-table)
      - flat, as in ``make synth``
    * - plm_ds
-     - 8,192 words in every trie and result RAM, the plm_ds defaults for
+     - 2,048 words in every trie and result RAM, the plm_ds defaults for
        the banks, the root hash and the link banks
      - kept (``SYNTH_HIERARCHICAL``), which halves the time in ABC
 
 At these depths the bank sub-tables of plm_v4 hold at most 4,096 bits and
 become flops, while the segment, the private next hops and the trie and
-result RAMs stay fakeram7_2048x39 macros (114 in all). In plm_ds the banks keep
-their full depths and stay macros.
+result RAMs stay fakeram7_2048x39 macros (114 in all). In plm_ds every trie
+and result RAM is exactly one macro deep, so it needs no row select, and the
+banks keep their full depths and stay macros. Most of the plm_ds logic sits
+in the banks and their stashes, which do not shrink with the RAM depths, so
+its synthesis stays long (see Results).
+
 The macros are simulated by the model in rtl/models. The cells are
 simulated by the ASAP7 cell models of the flow, except the one flop type the
 netlists use (DFFHQx4), which has a plain model in dv/netlist because
@@ -1835,7 +1840,8 @@ the netlist instead of the RTL, and one test of each runs with random
 initial state as in ``make test``. Its lookups and its inserts, deletes and
 modifies through AXI4-Lite are checked by the scoreboard against the
 reference model, with the latency, order and stream rules of the top-level
-tests.
+tests. The test runs through the whole initialization sweep before its
+first lookup.
 
 .. list-table::
    :header-rows: 1
@@ -1847,22 +1853,37 @@ tests.
    * - ``make netlist-test-plm_ds``
      - ``ds_axi_random`` with ``+TABLE=100 +UPDATES=200``, seed 33
 
-The bound checker modules cannot bind into a netlist, so they are left out
-of these builds, and only the testbench judges the run. The netlist has no
-parameters, so the parameter overrides of the testbench instance are
-dropped. The small RAMs fill after about 130 generated routes, so the plm_v4
-test runs with a smaller table than in ``make test``. ``make
-netlist-rtl-v4`` runs the same test on the RTL at the same depths, which
+These builds leave out the bound checker and cover modules, which cannot
+bind into a netlist, and coverage, which would instrument every cell, so
+only the testbench judges the run. The netlist has no parameters, so the
+parameter overrides of the testbench instance are dropped. The small RAMs
+of plm_v4 fill after about 130 generated routes, so its test runs with a
+smaller table than in ``make test``. ``make netlist-rtl-v4`` and ``make
+netlist-rtl-ds`` run the same tests on the RTL at the netlist depths, which
 tells a netlist fault from a test that no longer fits. plm_ds has no small
-testbench build, so its test is sized to fit RAMs of 8,192 words.
+testbench build, so both plm_ds builds take a copy of plm_ds_pkg with the
+netlist depths, which make generates under build/netlist.
 
 Start from X
 ~~~~~~~~~~~~
 
 dv/netlist/plm_netlist_x_tb.sv runs each netlist in Icarus Verilog 13 with
-no random initial state, so every flop and every macro word starts unknown. The
-interface names no minimum reset length, so ``rst_n`` is low for one clock
-edge only. The testbench then checks the following.
+no random initial state, so every flop and every macro word starts unknown.
+The interface names no minimum reset length, so ``rst_n`` is low for one
+clock edge only. Icarus evaluates the netlist at a few cycles per second,
+so this run covers the release from reset and the first use of the block,
+all inside the initialization sweep, and the gate-level test covers the
+rest of the sweep and every lookup.
+
+After the release the testbench reads STATUS, ID, VERSION, IRQ_STATUS and
+CPL_POP and expects their reset values from the register map of the
+interface document. It then holds a lookup request, enables every
+interrupt and reads the enable back, reads and writes an unmapped offset,
+stages an insert of 10.1.0.0/16, reads CMD_NH back and pushes the command.
+STATUS must then read INIT_BUSY with one command queued (0x00000101). The
+run goes on for 512 more cycles of the sweep, in which ``req_ready``,
+``resp_valid`` and ``irq`` must stay 0, and ends by reading STATUS and
+IRQ_STATUS again. Every response code is checked.
 
 .. list-table::
    :header-rows: 1
@@ -1872,7 +1893,7 @@ edge only. The testbench then checks the following.
    * - ``rst_n`` low, from the first clock edge
      - ``req_ready``, ``resp_valid`` and every AXI4-Lite ready and valid
        are 0
-   * - every cycle from the release of reset
+   * - every cycle from the release of reset to the end of the run
      - ``req_ready``, ``resp_valid``, ``s_axi_awready``, ``s_axi_wready``,
        ``s_axi_bvalid``, ``s_axi_arready``, ``s_axi_rvalid`` and ``irq`` are
        0 or 1, never X or Z
@@ -1880,28 +1901,21 @@ edge only. The testbench then checks the following.
      - the response fields, ``s_axi_bresp``, ``s_axi_rdata`` and
        ``s_axi_rresp`` are known
 
-The accesses follow the first use of the block. During the sweep the
-testbench enables the completion interrupt, reads ID, STATUS and an unmapped
-offset, writes the unmapped offset, stages and pushes an insert of
-10.1.0.0/16, and holds a lookup that is accepted when the sweep ends. It then
-pops the completion with ``irq`` high, clears the interrupt, inserts a /24
-and a /32 under the /16, deletes the /24 and modifies the /16, with lookups
-after each step. In plm_ds it also inserts 2001:db8:42::/48 and a /64 under
-it and looks up IPv6 keys and an IPv4 key with the same bits. Every register
-read, completion and lookup answer is compared with the value the interface
-gives, and any X or Z on a checked output fails the run.
+The run does not reach the end of the sweep, so it does not show that the
+outputs stay known when the queued command executes, when the first lookup
+is answered or when a completion raises ``irq``. Those steps run only in
+the gate-level test, whose random initial state hides an unknown value.
 
 Results
 ~~~~~~~
 
-``make netlist`` has not completed. The plm_v4 netlist builds, but its
-Verilator build for the gate-level test did not finish within 80 minutes.
-Its start from X in Icarus gives known outputs and the expected data through
-cycle 4,096 of the sweep, which covers the release from X and every
-AXI4-Lite access made in the sweep. At about 17 cycles per second of CPU time
-that run has not reached the end of the sweep, the completion or any
-lookup. The synthesis of the plm_ds netlist has not finished. The reference
-run of the RTL at the plm_v4 netlist depths passes.
+The figures come from one run on a machine shared with other jobs, at a
+load of about 19 on 8 cores, so every process got about a third of a core
+and the wall times are about three times the CPU times. ``make netlist``
+has not completed. The plm_v4 netlist builds and its start from X passes.
+Its Verilator build for the gate-level test was stopped in the C++
+compile, and the plm_ds synthesis was stopped before ABC to free its
+core for the plm_v4 checks.
 
 .. list-table::
    :header-rows: 1
@@ -1910,22 +1924,32 @@ run of the RTL at the plm_v4 netlist depths passes.
      - Result
      - Make target
    * - plm_v4 netlist
-     - 241,413 cells including 114 macros, 47,592 flops
+     - 252,661 cells including 114 macros, 48,194 flops. Synthesis step 51
+       minutes of wall time, 17 minutes of CPU
      - ``make netlist-synth-plm_v4``
-   * - plm_v4 RTL at the netlist depths
-     - pass, 64 routes live, 6,892 lookups checked, latency 17 counted
-       cycles
-     - ``make netlist-rtl-v4``
-   * - plm_v4 gate-level test
-     - not completed
-     - ``make netlist-test-plm_v4``
    * - plm_v4 start from X
-     - not completed, no error up to cycle 4,096 of the sweep
+     - pass. Every watched output known in each of the 608 cycles from the
+       release of reset, every register read and response as expected.
+       Icarus build 31 minutes and run 259 s of wall time
      - ``make netlist-x-plm_v4``
-   * - plm_ds netlist, gate-level test and start from X
-     - not completed
-     - ``make netlist-synth-plm_ds``, ``make netlist-test-plm_ds``, ``make
-       netlist-x-plm_ds``
+   * - plm_v4 gate-level test
+     - not completed. Verilator took 69 minutes of wall time (25 minutes
+       of CPU) to write 117 MB of C++ in 154 files, and the run was stopped
+       early in the C++ compile
+     - ``make netlist-test-plm_v4``
+   * - plm_v4 RTL at the netlist depths
+     - pass, 64 routes live, 7,130 lookups checked, 203 commands ok and
+       7 answered exists, not found or bad as the model gives, latency 20
+       counted cycles. 4.5 s of CPU for the run
+     - ``make netlist-rtl-v4``
+   * - plm_ds netlist
+     - not completed, stopped after 46 minutes of wall time in the Yosys
+       passes before ABC
+     - ``make netlist-synth-plm_ds``
+   * - plm_ds gate-level test, start from X and RTL at the netlist depths
+     - not run
+     - ``make netlist-test-plm_ds``, ``make netlist-x-plm_ds``, ``make
+       netlist-rtl-ds``
 
 What these checks do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1935,5 +1959,5 @@ placement, so nothing here checks timing, the clock tree or hold. Only one
 reduced size of each top is built, so the full-size RAM tiling is not
 simulated as a netlist. The flow replaces undefined values with zero
 (``setundef -zero``), so a netlist that passes says nothing about values the
-RTL leaves undefined. The X check runs one fixed sequence, and the gate-level
-test one seed.
+RTL leaves undefined. The X check runs one fixed sequence inside the sweep,
+and the gate-level test one seed.

@@ -128,7 +128,7 @@ Test command: `make -k -j$(nproc) -Otarget lint elab test formal mutants coverag
 | `make synth-count-banks` | generic gates and flops of every plm_ds bank alone in Yosys, before ABC (doc/synthesis.rst) |
 | `make pnr` | place and route of the units in the OpenROAD flow, one run at a time, through detailed routing. It fails on an unrouted net, a router violation or a negative setup or hold slack at the WC or BC corner. `make pnr-<run>` does one run |
 | `make pnr-ram` | place and route of the largest RAM (the result RAM tiling with its select and consumer register) alone in the OpenROAD flow |
-| `make netlist` | reduced-size plm_v4 and plm_ds through the synthesis step, then one top-level test of each on its netlist in Verilator and a start from X in Icarus Verilog |
+| `make netlist` | reduced-size plm_v4 and plm_ds through the synthesis step, then one top-level test of each on its netlist in Verilator and, in Icarus Verilog, a start from X through reset and the first register accesses and command push of the initialization sweep (`NETLIST_CORES`, 2 by default). `make netlist-rtl-v4` and `make netlist-rtl-ds` run the same tests on the RTL at the netlist depths |
 
 Every testbench binary is built once and its tests then run as separate
 make jobs, so the targets are meant to run under `make -j`. Verilator's C++
@@ -210,7 +210,7 @@ others were measured as stated.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - The top-level tests build every RAM as flops, so the tiled form of plm_ram (row groups, request registers, re-reads in frozen cycles) is shown only by `unit_ram` with the macro model, never with the rest of the design.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
-- No netlist has been simulated up to a lookup, because `make netlist` has never completed, so a synthesis fault or an unknown value that shows only after the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 start from X gives known outputs up to cycle 4,096 of the sweep at about 17 cycles per second of CPU time, and the plm_ds netlist has not left synthesis.
+- No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. The plm_v4 netlist starts from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all, but its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Seven cover points of the test plan are hit by no top-level test, so their outcomes are shown only in unit tests or not at all: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths, a cuckoo walk of four moves, and modify not found of an IPv6 /0 to /16 and of an IPv6 /49 to /64. They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - The mutant table has rows in plm_update_root and plm_hash_probe_v6 but none in plm_trie_part2 or plm_alloc_mux, so the tests of those two units have not been shown to catch a planted fault.
