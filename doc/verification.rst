@@ -1960,13 +1960,11 @@ the gate-level test, whose random initial state hides an unknown value.
 Results
 ~~~~~~~
 
-The figures come from one run on a machine shared with other jobs, at a
-load of about 19 on 8 cores, so every process got about a third of a core
-and the wall times are about three times the CPU times. ``make netlist``
-has not completed. The plm_v4 netlist builds and its start from X passes.
-Its Verilator build for the gate-level test was stopped in the C++
-compile, and the plm_ds synthesis was stopped before ABC to free its
-core for the plm_v4 checks.
+``make netlist`` has not completed. The plm_v4 netlist builds and its start
+from X passes, both on the RTL before every unit took its own reset copy.
+Its Verilator build for the gate-level test was stopped in the C++ compile,
+and the plm_ds synthesis was stopped before ABC. The times are wall times
+on a shared machine, about three times the CPU time.
 
 .. list-table::
    :header-rows: 1
