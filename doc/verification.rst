@@ -1372,13 +1372,96 @@ seeds of the make fragments), except the two load rows, which come from
        stash empty. Then 13,107 IPv6 routes deleted and inserted again, all
        26,214 ok, with the same high water. 681,574 commands and 32.0
        million lookups checked in 42.9 million cycles, 10,872 seconds of
-       CPU. The depths have not yet been set from these figures
+       CPU. The plm_ds depths are set from these figures (below)
+   * - full-size load at the final depths
+     - ``make test-ds-load``
+     - not completed. The run was stopped after 196,608 of its 681,574
+       commands, 12.8 million cycles, with every status and response
+       correct up to then
    * - run time of the load
      - ``ds_load`` with ``+TABLE=16384 +V6_TABLE=4096`` (one thirty-second
        of full size), on the load build and on the core-form build
      - all 20,480 inserts and 818 churn commands ok, 1.44 million cycles
        and 978,835 lookups checked. 290 seconds of CPU at -O2 and 432
        seconds at -Os
+
+plm_ds RAM depths
+~~~~~~~~~~~~~~~~~
+
+The plm_ds node and result RAMs follow the rule of plm_v4 (section RAM
+depths): 20 percent above the high water of the full-size load, rounded up
+to whole rows of 2,048 words. The load ran on the earlier planning depths,
+and the words in use below are worked out from its high water in percent,
+given to a tenth of a percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Load depth
+     - High water
+     - Plus 20 percent
+     - Depth
+   * - PL1 nodes
+     - 47,104
+     - 53.3% (25,106)
+     - 30,127
+     - 30,720 (15 rows)
+   * - PL2 nodes
+     - 174,080
+     - 75.6% (131,604)
+     - 157,925
+     - 159,744 (78 rows)
+   * - result words
+     - 419,840
+     - 76.5% (321,178)
+     - 385,414
+     - 387,072 (189 rows)
+   * - PL3 nodes
+     - 16,384
+     - 66.3% (10,863)
+     - 13,036
+     - 14,336 (7 rows)
+   * - PL4 nodes
+     - 32,768
+     - 37.4% (12,255)
+     - 14,706
+     - 16,384 (8 rows)
+   * - QL1 nodes
+     - 32,768
+     - 49.7% (16,286)
+     - 19,543
+     - 20,480 (10 rows)
+   * - QL2 nodes
+     - 49,152
+     - 61.8% (30,376)
+     - 36,451
+     - 36,864 (18 rows)
+   * - QL3 nodes
+     - 65,536
+     - 43.3% (28,377)
+     - 34,052
+     - 34,816 (17 rows)
+   * - QL4 nodes
+     - 98,304
+     - 52.1% (51,216)
+     - 61,459
+     - 63,488 (31 rows)
+
+The banks follow the plm_v4 rule of at most 80 percent of the places in the
+fullest bank. The fullest IPv6 bank held 857 entries, more than 80 percent
+of the 1,024 places of 128 buckets, so the IPv6 banks keep 256 buckets per
+sub-table. The root hash held 16,283 entries, nearly all of the 16,384
+places of 2,048 buckets, so it keeps 4,096. The fullest link bank held 259,
+which 64 buckets would take, but a link sub-table of 256 buckets already
+fills only an eighth of the depth of its 17 macros, so fewer buckets would
+save no macro and the link banks keep 256.
+
+A pool takes fresh memory at its high-water pointer only when no free block
+is left, so its high water depends on the order of allocations and frees and
+not on its depth, as long as it does not run out. The same load on the final
+depths is therefore expected to stay within them. The rerun
+at the final depths in the table above was stopped before its end.
 
 Running
 ~~~~~~~

@@ -189,7 +189,7 @@ others were measured as stated.
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
-| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline | `make test-ds-load` |
+| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths was stopped after 196,608 of 681,574 commands, all correct up to then | `make test-ds-load` |
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted over the 11 dual-stack core runs only, not in a full run of `make coverage`. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
@@ -204,7 +204,7 @@ others were measured as stated.
 
 ## Known issues
 
-- The plm_ds RAMs of IPv6 (PL3, PL4, QL1 to QL4, the IPv6 banks, the root hash and the link banks) keep their planning depths, because they have not yet been set from the full-size load, which accepted all 512K IPv4 and 128K IPv6 routes and its churn but left PL4, QL1, QL3 and QL4 about half empty, so the block spends area on RAM it does not need. The load takes about 3 hours of one core.
+- The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths was stopped after 196,608 of its 681,574 commands, all correct up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
 - The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
