@@ -133,34 +133,31 @@ pnr`` (below).
 plm_ds
 ------
 
-The plm_ds figures come from ``make synth VARIANT=ds`` on the RTL before the
-link counts left the QL1 bucket. They do not include the count RAM of
-plm_update_root (32 macros) or the later changes of plm_update_root,
-plm_update_trie, plm_trie_walker and plm_trie_part2. The worst setup slack at
-the slow corner is +663 ps, with no failing path. The run takes about two
-hours, most of it in ABC (see Run time below).
+The plm_ds figures come from ``make synth VARIANT=ds`` on the RTL with the
+RAM read pipeline and the plm_ds depths set from the full-size load, before
+every unit took its own reset copy. The worst setup slack at the slow corner
+is +744 ps, with no failing path. The run takes about two hours, most of it
+in ABC (see Run time below).
 
 Size of plm_ds
 ~~~~~~~~~~~~~~
+
+Cells and flops are counted with every kept submodule (the plm_keep_reg
+copies) included.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - plm_ds
-     - plm_v4
    * - cells, macros included
-     - 875,890
-     - 208,435
+     - 791,526
    * - flops
-     - 138,222
-     - 32,781
+     - 127,211
    * - fakeram7_2048x39 macros
-     - 1,985
-     - 788
+     - 1,762
    * - area of cells and macros
-     - 6.78 mm2
-     - 2.67 mm2
+     - 6.02 mm2
 
 The macros per RAM are as follows.
 
@@ -171,52 +168,56 @@ The macros per RAM are as follows.
      - Macros
      - Words x bits
    * - result
-     - 410
-     - 419,840 x 60
-   * - QL1 to QL4 nodes
-     - 48, 72, 96 and 144
-     - 32K, 48K, 64K and 96K x 117
+     - 378
+     - 387,072 x 60
    * - IPv6 banks, two sub-tables of 16 banks
      - 288
      - 256 x 340 per bank and sub-table
    * - PL2 nodes
-     - 255
-     - 174,080 x 117
+     - 234
+     - 159,744 x 117
+   * - QL1 to QL4 nodes
+     - 30, 54, 51 and 93
+     - 20,480, 36,864, 34,816 and 63,488 x 117
    * - link banks, two sub-tables of 4 banks
      - 136
      - 256 x 628 per bank and sub-table
-   * - IPv4 long banks, two sub-tables of 8 banks
-     - 96
-     - 512 x 212 per bank and sub-table
-   * - PL1 nodes
-     - 69
-     - 47,104 x 117
-   * - private next hops of /7 to /15, both families
-     - 66
-     - 2^(k+1) x 21
    * - segment root and prefix
      - 64 and 64
      - 128K x 18 and 128K x 26
-   * - allocator state (PL2, result, PL3, PL4, QL2, QL3, QL4)
-     - 53
+   * - IPv4 long banks, two sub-tables of 8 banks
+     - 96
+     - 512 x 212 per bank and sub-table
+   * - private next hops of /7 to /15 and stored lengths
+     - 66 and 16
+     - 2^(k+1) x 21, and four entries per word
+   * - allocator state
+     - 46
      - eight blocks per 32-bit word
-   * - PL4 and PL3 nodes
-     - 48 and 24
-     - 32K and 16K x 117
+   * - PL1 nodes
+     - 45
+     - 30,720 x 117
    * - root hash, two sub-tables
      - 36
      - 4,096 x 332 per sub-table
-   * - private stored lengths
-     - 16
-     - four entries per word
+   * - PL4 and PL3 nodes
+     - 24 and 21
+     - 16,384 and 14,336 x 117
+   * - link counts of plm_update_root
+     - 20
+     - 20,480 x 48
 
 The IPv6 and link bank sub-tables use an eighth of their macros' depth.
 
 Timing of plm_ds at 425 MHz (2,353 ps), slow corner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 400 worst endpoints, from +663 to +722 ps, are all in the IPv6 group of
-plm_update_bank and all start at the walk level register ``level_q``. They end
+The worst path, at +744 ps, starts at the walk level register ``level_q`` of
+the IPv6 group of plm_update_bank and ends at a bank port address register,
+as in the earlier run below. In that run, before the RAM read pipeline and
+the depths from the load, the 400 worst endpoints, from +663 to +722 ps,
+were all in the IPv6 group of plm_update_bank and all started at
+``level_q``. They end
 in the bank port registers, the walk's path registers and the port requests.
 ``level_q`` selects the walk's bucket word, and the path then runs through XOR
 gates and wide AND and OR gates, which fits the hash of the victim's key to

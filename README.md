@@ -193,8 +193,8 @@ others were measured as stated.
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted over the 11 dual-stack core runs only, not in a full run of `make coverage`. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
-| Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 875,890 cells including 1,985 macros (result RAM 410), on the RTL before the link counts left the QL1 bucket, whose RAM adds 32 macros | `make synth`, `make synth VARIANT=ds` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +663 ps (worst paths in the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
+| Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +744 ps (walk level register of the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
 | plm_ds result RAM alone (410 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached: the one run, with a single advance register for the RAM and groups of 16 rows, was stopped in clock tree repair at -1,820 ps setup (WC). After detailed placement -2,335 ps (advance to the re-read selects) and -966 ps (group outputs through the final select), hold +4.2 ps (BC). The RTL has since taken an advance copy per group of 8 rows, not yet run (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
@@ -206,7 +206,7 @@ others were measured as stated.
 
 - The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths was stopped after 196,608 of its 681,574 commands, all correct up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
-- The plm_ds size and timing figures leave out the count RAM of plm_update_root (32 macros) and the later changes of plm_update_root, plm_update_trie and the trie levels, because plm_ds has not been synthesized since the link counts left the QL1 bucket. Its synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is).
+- The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
 - The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
