@@ -816,53 +816,79 @@ address register after global placement (+200 ps) and after global routing
 Place and route of the result RAM
 ---------------------------------
 
-The largest RAM is the plm_ds result RAM, 419,840 words of 60 bits in 205
-rows of two fakeram7_2048x39 columns (410 macros). ``make pnr-ram`` takes it
-alone through the stock OpenROAD flow for ASAP7 with syn/constraints.sdc, at
-latency 3 as the walker builds it. The harness ``plm_pnr_ram`` (syn/pnr/)
-registers the request at its ports as the issue stage does, holds its own
-reset and advance registers as a unit of the core does (the advance loaded
-from a ``ready`` input standing for the output-ready term), and feeds the word
-through the walker's lane select into a register. ``PNR_RAM=pl2`` takes the
-plm_ds PL2 node RAM instead. The depths come from plm_ds_pkg. Each row group
-of plm_ram forms one block of macros in facing pairs (syn/pnr/macro_array.tcl),
-so that the group's request and output registers sit among its own macros.
-The target fails on an unrouted net, a router violation, or a negative setup
-or hold slack at either corner (syn/pnr/check.awk).
+The largest RAM is the plm_ds result RAM, 387,072 words of 60 bits in 189
+rows of two fakeram7_2048x39 columns (378 macros, 24 row groups). ``make
+pnr-ram`` takes it alone through the stock OpenROAD flow for ASAP7 with
+syn/constraints.sdc, at latency 3 as the walker builds it. The harness
+``plm_pnr_ram`` (syn/pnr/) registers the request at its ports as the issue
+stage does, holds its own reset and advance registers as a unit of the core
+does (the advance loaded from a ``ready`` input standing for the
+output-ready term), and feeds the word through the walker's lane select into
+a register. ``PNR_RAM=pl2`` takes the plm_ds PL2 node RAM instead. The depths
+come from plm_ds_pkg. Each row group of plm_ram forms one block of macros in
+facing pairs (syn/pnr/macro_array.tcl), so that the group's request and
+output registers sit among its own macros, and every port sits in the middle
+of the bottom edge. The target fails on an unrouted net, a router violation,
+or a negative setup or hold slack at either corner (syn/pnr/check.awk).
 
-One run has been made, with groups of 16 rows and a single advance register
-for the whole RAM. It was stopped during the clock tree stage's timing repair
-and never reached routing. These are its worst paths after detailed placement
-(WC corner, ideal clock, placement parasitics).
+Two runs have been made and neither reached routing, so the target has not
+passed. The figures below are from OpenROAD's timing of the saved database of
+the stage named, with placement parasitics.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Setup slack (ps)
-   * - advance register through a group's re-read select to a macro address or enable
+   * - Run
+     - Last stage
+     - Worst path
+     - Setup slack WC (ps)
+   * - 410 macros in groups of 16 rows, one advance register for the RAM
+     - clock tree repair, stopped
+     - advance register through a group's re-read select to the macros,
+       after detailed placement with an ideal clock
      - -2,335
-   * - advance register to a group's request enable
-     - -1,033
-   * - group output register through the final select into the consumer
-     - -966
-   * - reset input to a group's held-read flag
-     - -674
-   * - macro through the row select into the group output register
-     - -235
-   * - consumer register to output port
-     - +731
+   * - 378 macros in groups of 8 rows, an advance copy per group
+     - clock tree synthesis; global routing ended when the machine ran out
+       of memory (11.4 GB peak)
+     - issue register to the request register of a far row group, after
+       clock tree synthesis
+     - -574
 
-Synthesis gave 17,578 cells including the macros, and placement added about
-49,000 buffers for slew, capacitance and long wires. The worst hold slack at
-the BC corner was +4.2 ps. At iteration 240 of the clock tree stage's repair
-the worst setup slack was -1,820 ps with 6,969 failing endpoints.
+In the second run synthesis gave 22,298 cells including the macros on a die
+of 1.74 by 1.47 mm, and 114,309 cells after clock tree synthesis. The figures
+after clock tree synthesis are as follows.
 
-The advance register drove the re-read select and the output enables of every
-group, and the flow buffered that net as long chains, about twice the
-straight distance. The RTL now gives every row group its own advance copy,
-loaded from the output-ready term like the copies of the units, halves the
-group to 8 rows (2 x 8 macros), and the harness registers its reset before it
-reaches the array. These changes have not been through a layout run. The path
-from the group output registers into the consumer stays the one to watch,
-because the final select still crosses the array in one cycle.
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+   * - all, ports included
+     - -2,106
+     - -1,921
+     - -977
+     - -1,423
+   * - register to register, macros included
+     - -574
+     - +75
+     - +403
+     - -137
+
+The per-group advance copies removed the worst paths of the first run. The
+path that now fails starts at the issue registers by the pins and ends at
+the request register of a row group at the far side of the array, about
+2 mm away, with the request enable decoded from the address on the way. A
+single register stage cannot cover that distance in one cycle, so the
+request needs a fan-out tree of two register levels, one cycle more. The
+clock tree reaches the registers about 2.4 ns after the clock pin at WC,
+more than a period, which makes every port path fail: a word leaves the
+consumer register after the output delay's budget, and an input arrives
+at the issue registers long before the late clock edge. The port delays
+assume a neighbour whose clock arrives with the ideal clock. In the core the
+walker's registers hang on the same tree, but that is not shown by this
+run. The path from the group output registers through the final select into
+the consumer, which failed by 966 ps in the first run, is not among the
+worst paths after clock tree synthesis. The PL2 run has not been made.

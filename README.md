@@ -196,7 +196,7 @@ others were measured as stated.
 | Synthesis, full-size plm_core | | measured before the RAM read pipeline. plm_v4: 208,435 cells including 788 macros (result RAM 282), on the RTL before the bank's stash comparators were shared with the update query. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | measured before the RAM read pipeline. plm_v4 +802 ps, plm_ds +744 ps (walk level register of the IPv6 group of plm_update_bank), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
-| plm_ds result RAM alone (410 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached: the one run, with a single advance register for the RAM and groups of 16 rows, was stopped in clock tree repair at -1,820 ps setup (WC). After detailed placement -2,335 ps (advance to the re-read selects) and -966 ps (group outputs through the final select), hold +4.2 ps (BC). The RTL has since taken an advance copy per group of 8 rows, not yet run (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
+| plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached in two runs. The second, on the current plm_ram (an advance copy per group of 8 rows), ended in global routing when the machine ran out of memory. After clock tree synthesis its register-to-register paths had -574 ps setup at WC (issue register to a far group's request register) and +403 ps at BC, hold +75 ps at WC and -137 ps at BC. With the ports, -2,106 ps setup and -1,921 ps hold at WC, because the clock tree reaches the registers 2.4 ns after the clock pin. The first run, with one advance register, had -2,335 ps after detailed placement (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved, plm_ds block ownership past its lookup depth | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 16 (14 with a free advance), with lookups accepted and retired in bursts of up to 32, so every number in flight up to the lookup depth is reached. Missed for plm_ds ownership, whose 16 cycles fall short of the 32-cycle lookup depth | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 17.6 M states (pipeline model on the new schedule); IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
@@ -207,7 +207,7 @@ others were measured as stated.
 - The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths was stopped after 196,608 of its 681,574 commands, all correct up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
-- The block has not been shown to run at 425 MHz once laid out, because no RAM and no unit has been routed. The large RAMs now register their requests and their words per group of rows, but the one layout run of the plm_ds result RAM (410 macros) failed by -1,820 ps, mostly on the single advance register that drove every row group. Each group now has its own advance copy and holds 8 rows, which no run has tried. If the path from the group outputs through the final select into the consumer (-966 ps in that run) still fails, the fix is a register after the final select, one more stage, which would put plm_v4 at 21 counted cycles, past its limit of 20.
+- The block has not been shown to run at 425 MHz once laid out, and the largest RAM misses it. In the second layout run of the plm_ds result RAM (378 macros) the request from the issue registers reaches a row group about 2 mm away 574 ps too late at the slow corner after clock tree synthesis, so the request needs a second register level, one more cycle of latency. The dual-stack latency of 32 cycles has room for it (36 allowed), but plm_v4, whose 282-macro result RAM is not much smaller, is at its limit of 20 counted cycles, and one more stage would put it at 21. The flow's clock tree for that RAM has an insertion delay of 2.4 ns, more than a period. No run reached routing (the second ran out of memory in global routing), and the PL2 RAM has not been run.
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
