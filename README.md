@@ -207,7 +207,7 @@ others were measured as stated.
 - The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths was stopped after 196,608 of its 681,574 commands, all correct up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
-- The block has not been shown to run at 425 MHz once laid out, and the largest RAM misses it. In the second layout run of the plm_ds result RAM (378 macros) the request from the issue registers reaches a row group about 2 mm away 574 ps too late at the slow corner after clock tree synthesis, so the request needs a second register level, one more cycle of latency. The dual-stack latency of 32 cycles has room for it (36 allowed), but plm_v4, whose 282-macro result RAM is not much smaller, is at its limit of 20 counted cycles, and one more stage would put it at 21. The flow's clock tree for that RAM has an insertion delay of 2.4 ns, more than a period. No run reached routing (the second ran out of memory in global routing), and the PL2 RAM has not been run.
+- The block has not been shown to run at 425 MHz once laid out, and the largest RAM misses it. In the second layout run of the plm_ds result RAM (378 macros) the request from the issue registers reaches a row group about 2 mm away 574 ps too late at the slow corner after clock tree synthesis, so the request needs a second register level, one more cycle of latency. The dual-stack latency of 32 cycles has room for it (36 allowed), but plm_v4 is at its limit of 20 counted cycles, and one more stage would put it at 21. The plm_v4 result RAM (282 macros) has not been laid out. In the same floorplan its far groups would lie about 1.9 mm from the pins, close to the distance that failed. The flow's clock tree for that RAM has an insertion delay of 2.4 ns, more than a period. No run reached routing (the second ran out of memory in global routing), and the PL2 RAM has not been run.
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
