@@ -23,9 +23,8 @@ output delay.
 Size of plm_v4
 --------------
 
-The figures come from ``make synth`` on the RTL before the stash comparators
-of a bank were shared with the update query (see Bank logic with one stash
-compare below).
+The figures come from ``make synth`` on the current RTL. Cells and flops are
+counted with every kept submodule (the plm_keep_reg copies) included.
 
 .. list-table::
    :header-rows: 1
@@ -33,11 +32,13 @@ compare below).
    * - Item
      - Count
    * - cells, macros included
-     - 208,435
+     - 209,279
    * - flops
-     - 32,781
+     - 35,530
    * - fakeram7_2048x39 macros
      - 788
+   * - area of cells and macros
+     - 2.67 mm2
 
 The depths are those set from the full-size load, as the RAM depths section
 of the verification document describes.
@@ -82,8 +83,11 @@ and a macro is 2,048 deep.
 Timing of plm_v4 at 425 MHz (2,353 ps), slow corner
 ----------------------------------------------------
 
-The worst setup slack over the whole design is +802 ps, on the path from
-the stash valid flops of a long bank to the ``stash_used`` output port. The
+The worst setup slack over the whole design is +887 ps, from the walk level
+register ``level_q`` of plm_update_bank to a bank port's write data
+register. The figures in the rest of this paragraph come from the run before
+the RAM read pipeline, where the worst path, +802 ps, ran from the stash
+valid flops of a long bank to the ``stash_used`` output port. The
 worst register-to-register path has +858 ps, from the walk level register of
 plm_update_bank to its path word register. The worst path out of a macro runs
 from the PL2 RAM through its one-hot row select into the allocator's list
