@@ -128,7 +128,10 @@ synth:
 	  PLM_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES) synth
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 RESULTS_DIR=$(SYNTH_RESULTS) PLM_ROOT=$(CURDIR) \
 	  openroad -no_splash -exit syn/repair_timing.tcl > $(SYNTH_WORK)/timing.rpt 2>&1
-	@grep " cells$$" $(SYNTH_WORK)/reports/asap7/plm_$(VARIANT)/base/synth_stat.txt | head -1
+	@echo "cells with kept submodules, macros included:"
+	@awk '/=== design hierarchy ===/ { found = 1 } found && / plm_core$$/ { print $$1; exit }' \
+	  $(SYNTH_WORK)/reports/asap7/plm_$(VARIANT)/base/synth_stat.txt | grep . || \
+	  { echo "no design hierarchy total in synth_stat.txt"; exit 1; }
 	@echo "macros per RAM:"
 	@grep -E '^\s*fakeram7_2048x39 ' $(SYNTH_RESULTS)/1_2_yosys.v | \
 	  sed -E 's/^\s*fakeram7_2048x39\s+\\?//; s/\.g_macros.*//' | \
