@@ -893,6 +893,7 @@ consumer register after the output delay's budget, and an input arrives
 at the issue registers long before the late clock edge. The port delays
 assume a neighbour whose clock arrives with the ideal clock. In the core the
 walker's registers hang on the same tree, but that is not shown by this
-run. The path from the group output registers through the final select into
-the consumer, which failed by 966 ps in the first run, is not among the
-worst paths after clock tree synthesis. The PL2 run has not been made.
+run. The path from the group output registers through the final select into the
+consumer, which failed by 966 ps in the first run, is not among the five
+worst register endpoints after clock tree synthesis, and its own slack was
+not read out. The PL2 run has not been made.
