@@ -804,7 +804,13 @@ parasitics.
 After global routing and its repair, the flow's reports count no setup or
 hold violation in either run. They give +125 ps setup and +50.6 ps hold slack
 (at BC) for the IPv6 group, and +563 ps setup and +29.6 ps hold slack (at WC)
-for plm_csr. In the IPv6 group the clock reaches the end register of the
+for plm_csr. A second run of plm_csr, on the select decode of the register
+block, again had no setup or hold violation after global routing, with +712
+ps setup slack at WC. Its detailed routing was stopped in the second
+iteration, with 6,250 violations left after the first, so neither plm_csr
+run has a routed figure. Both plm_update_bank runs were made with the
+earlier harness, which left ``query_valid`` unconnected, so part of the
+unit's logic was not in them. In the IPv6 group the clock reaches the end register of the
 worst path 342 ps after the clock port at WC, more than the 235 ps minimum
 input delay, so the hold of the input paths is closest at the slow corner and
 rests on the hold buffers of the clock tree step.
