@@ -195,7 +195,7 @@ others were measured as stated.
 | Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted over the 11 dual-stack core runs only, not in a full run of `make coverage`. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | plm_v4: 209,279 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +887 ps, plm_ds +744 ps, both from the walk level register of plm_update_bank (its IPv6 group in plm_ds), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
-| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished routing. After clock tree synthesis the IPv6 group of plm_update_bank has +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup, no violation (synthesis document, Place and route of the units) | `make pnr` |
+| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished detailed routing. Every module of both tops is now in one of 17 runs (synthesis document, Runs), of which two are above the 40,000 cells aimed at. After clock tree synthesis the IPv6 group of plm_update_bank had +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup with no violation, and +712 ps in a second plm_csr run, whose detailed routing was stopped with 6,250 violations after its first iteration (synthesis document, Place and route of the units) | `make pnr` |
 | plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached in two runs. The second, on the current plm_ram (an advance copy per group of 8 rows), ended in global routing when the machine ran out of memory. After clock tree synthesis its register-to-register paths had -574 ps setup at WC (issue register to a far group's request register) and +403 ps at BC, hold +75 ps at WC and -137 ps at BC. With the ports, -2,106 ps setup and -1,921 ps hold at WC, because the clock tree reaches the registers 2.4 ns after the clock pin. The first run, with one advance register, had -2,335 ps after detailed placement (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved, plm_ds block ownership past its lookup depth | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 16 (14 with a free advance), with lookups accepted and retired in bursts of up to 32, so every number in flight up to the lookup depth is reached. Missed for plm_ds ownership, whose 16 cycles fall short of the 32-cycle lookup depth | `make formal` |
