@@ -211,7 +211,7 @@ others were measured as stated.
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
-- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Only the IPv6 group of plm_update_bank and plm_csr have passed global routing, and the trie units, the probes, plm_segment, plm_update_engine, plm_update_trie, plm_update_expand and plm_mem_mux are in no run (synthesis document, section Place and route of the units). The private RAMs of the update side (allocator state, link counts, the expansion's copy of up to 64 rows) keep a latency of one, with the select of all their rows in the cycle of the read, and none of them is in a run.
+- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Every module of both tops is in one of the 17 runs, each synthesized with positive slack before placement, but only the IPv6 group of plm_update_bank and plm_csr have been laid out as far as global routing. `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) are above the 40,000 cells that route in about an hour, because plm_update_bank has no RAM to cut and fewer banks would leave part of its bank select out (synthesis document, section Place and route of the units).
 - No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. On the RTL before the reset copies, the plm_v4 netlist started from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all. Its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
