@@ -191,8 +191,8 @@ others were measured as stated.
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths was stopped after 196,608 of 681,574 commands, all correct up to then | `make test-ds-load` |
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
-| RTL line and branch coverage | 90% | 95.4% lines (616 of 646), 98.2% branches (799 of 814) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
-| Cover points of the test plan | every point hit | 78 of 85 hit in the last full run. Since then `v6_link_keep` hits three more (modify not found of IPv6 /0 to /16 and /49 to /64, a cuckoo walk of four moves), counted over the 11 dual-stack core runs only, not in a full run of `make coverage`. The other 4 are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
+| RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.4% branches (807 of 820) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
+| Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | plm_v4: 209,279 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +887 ps, plm_ds +744 ps, both from the walk level register of plm_update_bank (its IPv6 group in plm_ds), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished detailed routing. Every module of both tops is now in one of 17 runs (synthesis document, Runs), of which two are above the 40,000 cells aimed at. After clock tree synthesis the IPv6 group of plm_update_bank had +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup with no violation, and +712 ps in a second plm_csr run, whose detailed routing was stopped with 6,250 violations after its first iteration (synthesis document, Place and route of the units) | `make pnr` |
@@ -200,7 +200,7 @@ others were measured as stated.
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved, plm_ds block ownership past its lookup depth | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 16 (14 with a free advance), with lookups accepted and retired in bursts of up to 32, so every number in flight up to the lookup depth is reached. Missed for plm_ds ownership, whose 16 cycles fall short of the 32-cycle lookup depth | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 17.6 M states (pipeline model on the new schedule); IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
-| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (M28). The six rows in plm_update_root and plm_hash_probe_v6 run on their unit benches. M39 (plm_trie_part2) and M40 (plm_alloc_mux), added since, were each killed in a run of their own on `unit_part2` and `unit_alloc_mux` | `make mutants` |
+| Mutants | every one killed, at most two waived | 37 of 38 killed, 1 waived as equivalent (M28). The rows in plm_update_root, plm_hash_probe_v6, plm_trie_part2 and plm_alloc_mux run on their unit benches | `make mutants` |
 
 ## Known issues
 
@@ -215,7 +215,7 @@ others were measured as stated.
 - No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. On the RTL before the reset copies, the plm_v4 netlist started from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all. Its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
-- plm_trie_part2 and plm_alloc_mux have one mutant row each (M39 and M40), both killed on their unit benches in runs of their own, and neither row has been through a full run of `make mutants`. The first line drawn in plm_alloc_mux was set aside as an equivalent fault before any run (Mutants, section Changes to the flow).
+- plm_trie_part2 and plm_alloc_mux have one mutant row each (M39 and M40), both killed on their unit benches. The first line drawn in plm_alloc_mux was set aside as an equivalent fault before any run (Mutants, section Changes to the flow).
 - Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 16 (14) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds. The free lists live in the RAMs, where k-induction would need invariants over their links and the free state RAM that have not been written, and each cycle beyond about 8 doubles the time of a bounded run. Because the lookup counts move in bursts of up to 32, the runs do hold and release blocks with up to 32 lookups in flight, which catches the planted early release F1, but they do not cover 32 cycles of allocator activity. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
 - A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
 - The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
