@@ -138,8 +138,17 @@ each sub-table has its own RAM of buckets of four entries. An entry is
 {valid, 32 key bits with the bits past L cleared, next hop}, 53 bits. The
 bucket index of a key in sub-table s is the H3 hash of its first L bits: every
 key bit i has a fixed 16-bit row, and the index is the low bits of the XOR of
-the rows of the set bits. The rows are a constant table in plm_pkg, built by
-an xorshift generator from a fixed seed.
+the rows of the set bits. The rows are a constant table in plm_pkg, built at
+elaboration so that any w consecutive key bits of a sub-table with a w-bit
+index give independent index bits, and any 2w give independent index pairs of
+the two sub-tables. The prefixes of one length under a common shorter prefix
+(the /26 routes of a /14, say) therefore spread evenly over every bucket of
+both sub-tables. The index bits of key bit i in sub-table s are a_s^(i + c) in
+GF(2^w), where a_0 and a_1 are the roots of two different primitive
+polynomials and c is a random start per sub-table. The bits above w are random.
+The rows are built for the full-size index widths of 9 bits (IPv4 banks), 8
+(IPv6 and link banks) and 12 (root hash), and the bank unit testbench checks
+both properties on every run of key bits.
 
 A probe reads both candidate buckets in the same cycle and compares all eight
 entries and the sixteen stash entries against the masked key. The stash is

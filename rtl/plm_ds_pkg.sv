@@ -12,11 +12,11 @@ package plm_ds_pkg;
   localparam int unsigned DS_QL4_DEPTH = 63488;
   localparam int unsigned DS_RESULT_DEPTH = 387072;
 
-  // Buckets per sub-table
-  localparam int unsigned DS_BANK_BUCKETS = 512;
-  localparam int unsigned DS_V6_BANK_BUCKETS = 256;
-  localparam int unsigned DS_ROOT_BUCKETS = 4096;
-  localparam int unsigned DS_LINK_BUCKETS = 256;
+  // Buckets per sub-table, at the index widths of the H3 rows
+  localparam int unsigned DS_BANK_BUCKETS = 1 << plm_pkg::H3_V4_INDEX_W;
+  localparam int unsigned DS_V6_BANK_BUCKETS = 1 << plm_pkg::H3_V6_INDEX_W;
+  localparam int unsigned DS_ROOT_BUCKETS = 1 << plm_pkg::H3_ROOT_INDEX_W;
+  localparam int unsigned DS_LINK_BUCKETS = 1 << plm_pkg::H3_LINK_INDEX_W;
 
   localparam int unsigned DS_HOLDBACK_DEPTH = 16;
 

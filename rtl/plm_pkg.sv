@@ -273,22 +273,93 @@ package plm_pkg;
   localparam int unsigned H3_ROOT_BASE = H3_V6_BASE + V6_BANKS * 2 * V6_BANK_KEY_W;
   localparam int unsigned H3_LINK_BASE = H3_ROOT_BASE + 2 * ROOT_KEY_W;
 
-  // Hash bank index (H3): every key bit owns a fixed random row, the index is
-  // the XOR of the rows of the set bits. Rows come from an xorshift generator
-  // so the table is a constant of the source.
+  // Hash bank index (H3): every key bit owns a 16-bit row, and the index is
+  // the low bits of the XOR of the rows of the set bits.
   localparam int unsigned H3_ROWS = H3_LINK_BASE + LINK_SLOTS * 2 * LINK_KEY_W;
+
+  // Index widths of the full-size sub-tables, which the rows are built for
+  localparam int unsigned H3_V4_INDEX_W = 9;
+  localparam int unsigned H3_V6_INDEX_W = 8;
+  localparam int unsigned H3_ROOT_INDEX_W = 12;
+  localparam int unsigned H3_LINK_INDEX_W = 8;
 
   typedef logic [H3_ROWS-1:0][BANK_IDX_MAX_W-1:0] h3_table_t;
 
+  function automatic logic [31:0] xorshift32(logic [31:0] state);
+    logic [31:0] next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 17);
+    return next ^ (next << 5);
+  endfunction
+
+  function automatic int unsigned h3_index_w(int unsigned group);
+    unique case (group)
+      GROUP_V6:   return H3_V6_INDEX_W;
+      GROUP_ROOT: return H3_ROOT_INDEX_W;
+      GROUP_LINK: return H3_LINK_INDEX_W;
+      default:    return H3_V4_INDEX_W;
+    endcase
+  endfunction
+
+  function automatic int unsigned h3_key_bits(int unsigned group);
+    unique case (group)
+      GROUP_V6:   return V6_BANK_KEY_W;
+      GROUP_ROOT: return ROOT_KEY_W;
+      GROUP_LINK: return LINK_KEY_W;
+      default:    return V4_KEY_W;
+    endcase
+  endfunction
+
+  function automatic int unsigned h3_sub_tables(int unsigned group);
+    unique case (group)
+      GROUP_V6:   return V6_BANKS * 2;
+      GROUP_ROOT: return 2;
+      GROUP_LINK: return LINK_SLOTS * 2;
+      default:    return V4_BANKS * 2;
+    endcase
+  endfunction
+
+  // Primitive polynomial of degree h3_index_w, top term left out. The two
+  // sub-tables of a bank use different ones.
+  function automatic logic [BANK_IDX_MAX_W-1:0] h3_poly(int unsigned group, int unsigned sub);
+    unique case (h3_index_w(group))
+      8:       return (sub == 0) ? 16'h001d : 16'h002b;
+      9:       return (sub == 0) ? 16'h0011 : 16'h001b;
+      default: return (sub == 0) ? 16'h0053 : 16'h0069;
+    endcase
+  endfunction
+
+  // In sub-table s the index bits of key bit i are a_s^(i + c) in GF(2^w), for
+  // a random start c per sub-table, and the bits above w are random. Any w
+  // consecutive key bits then give independent index bits, and any 2w give
+  // independent index pairs of the two sub-tables, so the prefixes of one
+  // block that differ only in their last bits fill every bucket evenly. Rows
+  // drawn at random fall short of this for some runs of bits, and a block of
+  // routes of one length then reaches only part of its bank.
   function automatic h3_table_t h3_build();
     h3_table_t table_out;
     logic [31:0] state;
+    logic [BANK_IDX_MAX_W-1:0] index_mask;
+    logic [BANK_IDX_MAX_W-1:0] power;
+    logic carry;
+    int unsigned row;
     state = 32'h9e37_79b9;
-    for (int unsigned row = 0; row < H3_ROWS; row++) begin
-      state = state ^ (state << 13);
-      state = state ^ (state >> 17);
-      state = state ^ (state << 5);
-      table_out[row] = state[31:16];
+    row = 0;
+    for (int unsigned group = GROUP_V4; group <= GROUP_LINK; group++) begin
+      index_mask = BANK_IDX_MAX_W'((1 << h3_index_w(group)) - 1);
+      for (int unsigned table_index = 0; table_index < h3_sub_tables(group); table_index++) begin
+        state = xorshift32(state);
+        power = state[31:16] & index_mask;
+        if (power == '0) power = 1;
+        for (int unsigned bit_index = 0; bit_index < h3_key_bits(group); bit_index++) begin
+          state = xorshift32(state);
+          table_out[row] = (state[31:16] & ~index_mask) | power;
+          row++;
+          carry = power[h3_index_w(group)-1];
+          power = (power << 1) & index_mask;
+          if (carry) power = power ^ h3_poly(group, table_index % 2);
+        end
+      end
     end
     return table_out;
   endfunction

@@ -5,7 +5,7 @@ module plm_v4
     parameter int unsigned PL1_DEPTH = 30720,
     parameter int unsigned PL2_DEPTH = 157696,
     parameter int unsigned RESULT_DEPTH = 288768,
-    parameter int unsigned BANK_BUCKETS = 512,
+    parameter int unsigned BANK_BUCKETS = 1 << H3_V4_INDEX_W,
     parameter int unsigned HOLDBACK_DEPTH = 16,
     localparam int unsigned AXI_ADDR_W = 12,
     localparam int unsigned AXI_DATA_W = 32

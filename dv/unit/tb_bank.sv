@@ -494,6 +494,68 @@ module tb_bank;
     check_at_rest();
   endtask
 
+  // GF(2) rank of up to 32 vectors of up to 32 bits
+  function automatic int unsigned rank_of(logic [31:0] vectors[$]);
+    logic [31:0] basis[32];
+    int unsigned rank;
+    foreach (basis[b]) basis[b] = '0;
+    rank = 0;
+    foreach (vectors[v]) begin
+      logic [31:0] vector = vectors[v];
+      for (int b = 31; b >= 0; b--) begin
+        if (vector[b]) begin
+          if (basis[b] == '0) begin
+            basis[b] = vector;
+            rank++;
+            break;
+          end
+          vector = vector ^ basis[b];
+        end
+      end
+    end
+    return rank;
+  endfunction
+
+  // Every run of w consecutive key bits of a sub-table must give w independent
+  // index bits, and every run of 2w both index halves of a bank together
+  task automatic check_h3_rows();
+    int unsigned windows;
+    windows = 0;
+    for (int unsigned group = GROUP_V4; group <= GROUP_LINK; group++) begin
+      int unsigned width = h3_index_w(group);
+      int unsigned key_bits = h3_key_bits(group);
+      logic [31:0] mask = (32'd1 << width) - 1;
+      for (int unsigned bank = 0; bank < h3_sub_tables(group) / 2; bank++) begin
+        for (int unsigned first = 0; first + width <= key_bits; first++) begin
+          for (int unsigned sub = 0; sub < 2; sub++) begin
+            logic [31:0] rows[$];
+            for (int unsigned i = first; i < first + width; i++) begin
+              rows.push_back(32'(H3_TABLE[h3_row(group, bank, sub, i)]) & mask);
+            end
+            windows++;
+            if (rank_of(rows) != width) begin
+              fail($sformatf("H3 group %0d bank %0d sub %0d: key bits %0d to %0d dependent",
+                             group, bank, sub, first, first + width - 1));
+            end
+          end
+          if (first + 2 * width <= key_bits) begin
+            logic [31:0] pairs[$];
+            for (int unsigned i = first; i < first + 2 * width; i++) begin
+              pairs.push_back(((32'(H3_TABLE[h3_row(group, bank, 1, i)]) & mask) << width) |
+                              (32'(H3_TABLE[h3_row(group, bank, 0, i)]) & mask));
+            end
+            windows++;
+            if (rank_of(pairs) != 2 * width) begin
+              fail($sformatf("H3 group %0d bank %0d: key bits %0d to %0d give dependent pairs",
+                             group, bank, first, first + 2 * width - 1));
+            end
+          end
+        end
+      end
+    end
+    $display("H3 rows: %0d windows checked", windows);
+  endtask
+
   initial begin
     bit found;
     bit full;
@@ -515,6 +577,7 @@ module tb_bank;
     void'($value$plusargs("min_stash=%d", min_stash));
     void'($value$plusargs("min_full=%d", min_full));
     foreach (stash_level[l]) stash_level[l] = 0;
+    check_h3_rows();
 
     op.req  = 1'b0;
     op.op   = '0;
