@@ -148,7 +148,7 @@ stage number there fails the proof.
      - accept count minus retire count never exceeds the latency
    * - a_retire_point
      - the retire count passes the sequence number of the request exactly at
-       the advance that pushes it into the output buffer (stage 15, or 26 in
+       the advance that pushes it into the output buffer (stage 18, or 30 in
        plm_ds), so it never retires before its last RAM read
 
 Order follows from the fixed latency. If request A is accepted before request
@@ -297,31 +297,34 @@ than at a helper or at plm_allocator_check.
    * - F1
      - plm_allocator tags a held block with the retire count plus 17, the
        plm_v4 lookup depth, instead of the accept count
-     - plm_ds ownership, free advance, bounded at 14 cycles
+     - plm_ds ownership, free advance, bounded at 14 cycles (ds_stall)
      - a_release_late
    * - F2
      - plm_allocator accepts a free into a full hold-back queue
-     - plm_ds queue, advance held high, bounded at 16 cycles
+     - plm_ds queue, advance held high, bounded at 16 cycles (ds_queue_bmc)
      - a_queued
    * - F3
      - plm_alloc_mux passes the engine's free address while the root unit
        holds the free channel
-     - plm_ds queue, advance held high, bounded at 16 cycles
+     - plm_ds queue, advance held high, bounded at 16 cycles (ds_queue_bmc)
      - a_queued
    * - F4
      - plm_alloc_mux gives the allocation answer to the root unit even while
        the engine holds the channel
-     - plm_ds ownership, free advance, bounded at 14 cycles
+     - plm_ds ownership, free advance, bounded at 14 cycles (ds_stall)
      - a_not_pending_free
    * - F5
-     - the plm_ds resolve and push stages one stage earlier in plm_pkg
-     - plm_ds response, bounded at 32 cycles
+     - the plm_ds resolve stage, and with it the push stage, one stage
+       earlier in plm_pkg
+     - plm_ds response, bounded at 36 cycles (bmc_ds)
      - a_not_early
 
 F1 releases a block early only with more than 17 lookups in flight. One
 step at a time, its shortest trace from reset needs 18 accepts and then 17
 retires, deeper than a bounded run of the nine-pool allocator reaches. With
 the counts moving in bursts, the plm_ds ownership task fails on it at step 7.
+With F5 every plm_ds request is answered after 31 counted cycles instead of
+32, and the bounded response task fails on it at step 32.
 
 What the proofs leave out
 -------------------------
