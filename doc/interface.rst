@@ -172,7 +172,8 @@ Ports
      - valid entries in the buckets of each long bank, bank b for /(25 + b)
 
 All streams use valid and ready. A transfer happens in a cycle where both are
-high. A source keeps valid and its data stable until the transfer.
+high. A source keeps valid and its data stable until the transfer or until
+reset, and it may lower valid from the first cycle in which ``rst_n`` is low.
 
 Lookups
 -------
@@ -189,8 +190,9 @@ freezes it, so a sink may wait for ``resp_valid`` before it raises
 ``resp_ready``. ``resp_valid`` never depends on ``resp_ready`` in the same
 cycle. ``req_ready`` is high only in advancing cycles, never in one advancing
 cycle of every four (the update slot), and never during reset or the
-initialization sweep. With ``resp_ready`` held high, three requests are
-accepted in every four cycles.
+initialization sweep. From the end of the sweep until the next reset, it is
+high in every advancing cycle outside the update slot. With ``resp_ready``
+held high, three requests are accepted in every four cycles.
 
 Latency is counted in cycles in which ``resp_ready`` was high or
 ``resp_valid`` was low. For a request accepted in cycle a whose response is
@@ -277,12 +279,11 @@ returns no space or bank full.
 Lookups while a command runs
 ----------------------------
 
-Only one command is visible to lookups at a time. Let T_k be the table after
-the first k commands. A response is the longest match in T_k or in T_(k+1)
-for one k. The k is at least the number of completions transferred before the
-request was accepted, and k + 1 is at most the number of commands accepted
-before the response was transferred. A lookup never sees a mix of two
-commands, or part of one.
+Only one command is visible to lookups at a time. Let T_j be the table after
+the first j commands. A response is the longest match in T_j for one j,
+where j is at least the number of completions transferred before the request
+was accepted and at most the number of commands accepted before the response
+was transferred. A lookup never sees a mix of two commands, or part of one.
 
 A lookup held in the pipeline by a refused response follows the same rule.
 A refusal freezes the update side together with the lookups, and the table
@@ -516,7 +517,8 @@ Access types
    * - W1C
      - writing 1 to a bit clears it, writing 0 has no effect
    * - RC
-     - a read returns the oldest completion and removes it
+     - a read returns the oldest completion and removes it, writes are ignored
+       with OKAY
 
 Register map
 ~~~~~~~~~~~~
@@ -749,7 +751,9 @@ A write to CMD_PUSH while the command FIFO holds 16 commands is dropped. It
 returns SLVERR and sets ERROR.PUSH_FULL and IRQ_STATUS.PUSH_ERROR. Note that a
 command popped by the core in the same cycle does not make room for the push,
 because the FIFO only accepts a push when it is not full at the start of the
-cycle.
+cycle. The core holds one command between the two FIFOs, from taking it until
+its completion has entered the completion FIFO, so with no pops a push is
+refused once 33 have been accepted, however long software waits.
 
 Error counts and sticky bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -765,7 +769,8 @@ Occupancy
 
 The occupancy registers are copies of the core ports of the same name,
 registered once. A read returns the port value of the cycle before the read
-is executed, which keeps the long paths from the core out of the read mux.
+is executed (two cycles before ``RVALID`` rises), which keeps the long paths
+from the core out of the read mux.
 The ports are described in the Occupancy section of doc/interface.rst.
 
 In plm_ds the DS registers cover every pool and bank, with the pool index p
@@ -808,12 +813,20 @@ Bus behaviour
 ~~~~~~~~~~~~~
 
 The five channels are independent. A write address and its data are accepted
-in either order or in the same cycle, and the write takes effect once both
+in either order or in the same cycle, and the write is executed once both
 are held. The block holds at most one write and one read, so ``AWREADY`` and
 ``WREADY`` stay low from the acceptance of their own beat until the write
 response has been transferred, and ``ARREADY`` stays low from an accepted
-address until its read data has been transferred. A write response or read
-data follows its request after at least one cycle.
+address until its read data has been transferred. Each stays low in the
+cycle of that transfer too, so the next request on its channel is accepted
+one cycle later at the earliest. A write response or read data follows its
+request after at least one cycle.
+
+A write is executed in the cycle before its ``BVALID`` rises and takes effect
+in the cycle in which ``BVALID`` rises. A read is executed in the cycle
+before its ``RVALID`` rises and returns the register values of that cycle,
+and a pop (a read of CPL_POP) takes effect in the cycle in which ``RVALID``
+rises.
 
 .. list-table::
    :header-rows: 1
