@@ -670,7 +670,7 @@ read of the pop register drains. A full completion FIFO stalls the engine,
 and a push to a full command FIFO is answered with SLVERR and sets a sticky
 error bit. The block also counts failed commands per status, mirrors the
 occupancy outputs of plm_core and raises a level interrupt. Its registers are
-specified in doc/interface.rst.
+specified in the interface document.
 
 Reset and initialization
 ------------------------

@@ -716,7 +716,7 @@ Every other offset up to 0xFFC is outside the map (for example 0x018, 0x050,
 Commands and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The staging registers hold one command record of doc/interface.rst. A write
+The staging registers hold one command record (see Commands). A write
 to CMD_PUSH copies all of them into the command FIFO in one cycle. The data
 and strobes of that write are ignored, and the staging registers keep their
 values, so a run of commands that differ only in one field needs one staging
@@ -735,7 +735,7 @@ write and one push each.
      - 3
 
 The core takes commands from the FIFO one at a time. The status codes of a
-completion are those of doc/interface.rst (0 ok, 1 already present, 2 not
+completion are those of the Commands section (0 ok, 1 already present, 2 not
 found, 3 no space, 4 bank full, 5 link full, 6 bad command).
 
 For example, to insert 10.1.0.0/16 with next hop 7 and tag 0x0042, software
@@ -771,7 +771,7 @@ The occupancy registers are copies of the core ports of the same name,
 registered once. A read returns the port value of the cycle before the read
 is executed (two cycles before ``RVALID`` rises), which keeps the long paths
 from the core out of the read mux.
-The ports are described in the Occupancy section of doc/interface.rst.
+The ports are described in the Occupancy section above.
 
 In plm_ds the DS registers cover every pool and bank, with the pool index p
 of the RAM codes (0 PL1, 1 PL2, 2 result, 3 PL3, 4 PL4, 5 QL1 to 8 QL4) and

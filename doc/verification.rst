@@ -199,8 +199,7 @@ Readings of the specification
 We read the interface document as follows where it leaves room.
 
 - "Before" in the rule for lookups while a command runs means in an earlier
-  cycle. With no command in flight, c equals a and the one allowed version
-  is k = c.
+  cycle.
 - "While rst_n is low" covers the first cycle of reset, so the four handshake
   outputs are checked low in every cycle where ``rst_n`` is sampled low.
 - "A few" cycles past 65,536 in the sweep is taken as at most 64.
