@@ -1218,6 +1218,17 @@ Tests
        The /32s are found by elimination over the H3 rows of the root
        hash, whose bucket is read as the low 12 bits of
        ``plm_pkg::bank_hash`` for the root group
+   * - ``ds_block_fill``
+     - core
+     - every prefix of one length under a prefix 11 bits shorter (2,048
+       routes) inserted in random order, one at a time with lookups inside
+       the block, until the first bank full: IPv6 /55 under one /44, IPv6
+       /63 under one /52, and /78 under one /67 whose /32 already holds a
+       /70 and a /74, so that the /78 routes take link slot 2. The bank
+       must hold 80 percent of its 2,048 bucket places (1,639 entries,
+       stash included) before it answers bank full, and at most 8 of them
+       in the stash when it first gets there. The model undoes a refused
+       insert, and the bank counts are checked after each fill
    * - ``ds_latency``
      - core
      - IPv4 keys alone, IPv6 keys alone and both mixed, each under random

@@ -2,7 +2,7 @@
 # Included after dv/ds.mk, whose build settings and rules they share.
 
 DSC_TESTS := v6_same_path v6_link_keep v6_link_full v6_ql1_worst v6_merge_budget v6_mixed \
-             v6_root_full ds_latency ds_full_rate ds_freeze_sweep ds_publish_freeze
+             v6_root_full ds_latency ds_full_rate ds_freeze_sweep ds_publish_freeze ds_block_fill
 DS_SEED_v6_same_path := 41
 DS_SEED_v6_link_keep := 42
 DS_SEED_v6_link_full := 43
@@ -14,6 +14,7 @@ DS_SEED_ds_full_rate := 47
 DS_SEED_v6_root_full := 50
 DS_SEED_ds_freeze_sweep := 51
 DS_SEED_ds_publish_freeze := 52
+DS_SEED_ds_block_fill := 53
 
 $(DS_BUILD)/core/Vplm_ds_tb_top: $(DS_TB_DEPS) $(DS_RTL_DEPS)
 	$(call dv_verilator_build,$(DS_VFLAGS) +define+PLM_DS_CORE,$(DS_RTL) $(DS_TB),$(DS_JOBS))

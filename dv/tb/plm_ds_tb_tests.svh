@@ -1104,4 +1104,111 @@ task automatic report_bank_high(string where);
              bank_high_water[bank], stash_high_water[bank]);
 endtask
 
+// Every prefix of one length under a common shorter prefix, in random order,
+// one insert at a time, until the first bank full. The bank must hold 80
+// percent of its bucket places, counting the stash, before it answers bank
+// full, and at most 8 entries in its stash when it first gets there.
+localparam int unsigned FILL_STASH_MAX = 8;
+
+task automatic block_fill(string name, int unsigned bank, bit [KEY_W-1:0] base,
+                          int unsigned base_len, int unsigned len);
+  bit [KEY_W-1:0] prefixes[$];
+  bit [ROOT_KEY_W-1:0] root;
+  int unsigned places;
+  int unsigned target;
+  int unsigned inserted;
+  int unsigned stash_at_target;
+  bit reached;
+  bit full;
+
+  places = 2 * BUCKET_WAYS * (bank >= DS_BANK_LINK_BASE ? DS_LINK_BUCKETS : DS_V6_BANK_BUCKETS);
+  target = (4 * places + 4) / 5;
+  root = base[KEY_W-1-:ROOT_KEY_W];
+  for (int unsigned value = 0; value < (1 << (len - base_len)); value++)
+    prefixes.push_back(key_mask(base, base_len) | (KEY_W'(value) << (KEY_W - len)));
+  prefixes.shuffle();
+
+  // Lookups inside the block, and inside every route once it is in
+  stream_keys.delete();
+  for (int unsigned i = 0; i < 16; i++) stream_keys.push_back('{key_inside(base, base_len), 1});
+  stream_next = 0;
+  source = SOURCE_LIST;
+
+  quiet_point();
+  if (occ_entries[bank] + occ_stash[bank] != 0)
+    board.error(cycle, $sformatf("%s: %s holds %0d + %0d entries before the fill", name,
+                                 bank_name(bank), occ_entries[bank], occ_stash[bank]));
+
+  inserted = 0;
+  stash_at_target = 0;
+  reached = 0;
+  full = 0;
+  foreach (prefixes[i]) begin
+    send_command(make_cmd(OP_INSERT, 1, len, prefixes[i], NH_W'((len << 12) + i)));
+    wait_commands();
+    if (board.last_status == ST_BANK_FULL) begin
+      full = 1;
+      stream_keys.push_back('{key_inside(prefixes[i], len), 1});
+      break;
+    end
+    if (board.last_status != ST_OK) begin
+      board.error(cycle, $sformatf("%s: insert %s/%0d answered %s", name, ip6_string(
+                                   prefixes[i]), len, status_name(board.last_status)));
+      break;
+    end
+    inserted++;
+    stream_keys.push_back('{key_inside(prefixes[i], len), 1});
+
+    // The slot comes from the model, which follows the start slot of the /32
+    if (inserted == 1 && len > LINK_BASE_LEN && (!board.model.link_slots.exists(root) ||
+        board.model.link_slots[root][bank-DS_BANK_LINK_BASE] != LEN_W'(len)))
+      fail_now($sformatf("%s: /%0d is not in the slot of %s", name, len, bank_name(bank)));
+
+    quiet_point();
+    if (!reached && occ_entries[bank] + occ_stash[bank] >= target) begin
+      reached = 1;
+      stash_at_target = occ_stash[bank];
+    end
+  end
+
+  quiet_point();
+  $display("MEASURE block fill, %s: %s after %0d routes, %0d in buckets and %0d in the stash, %0d of %0d places (%0.1f%%), stash %s at 80 percent",
+           name, full ? "first bank full" : "no bank full", inserted, occ_entries[bank],
+           occ_stash[bank], occ_entries[bank] + occ_stash[bank], places,
+           100.0 * real'(occ_entries[bank] + occ_stash[bank]) / real'(places),
+           reached ? $sformatf("%0d", stash_at_target) : "not reached");
+  if (full && !reached)
+    board.error(cycle, $sformatf("%s: bank full at %0d of %0d places, below the %0d of 80 percent",
+                                 name, occ_entries[bank] + occ_stash[bank], places, target));
+  if (reached && stash_at_target > FILL_STASH_MAX)
+    board.error(cycle, $sformatf("%s: %0d stash entries at 80 percent, more than %0d", name,
+                                 stash_at_target, FILL_STASH_MAX));
+  check_bank_counts(name);
+endtask
+
+// A block of 2,048 routes into an IPv6 bank twice and into a link bank
+task automatic test_ds_block_fill();
+  bit [KEY_W-1:0] link_base;
+
+  start_ds();
+  board.allow_capacity = 1;
+  u_lookups.ready_percent = 90;
+
+  block_fill("IPv6 /55 under one /44", DS_BANK_V6_BASE + 55 - V6_BANK_FIRST_LEN,
+             128'h2001_0db8_0a50_0000_0000_0000_0000_0000, 44, 55);
+  block_fill("IPv6 /63 under one /52", DS_BANK_V6_BASE + 63 - V6_BANK_FIRST_LEN,
+             128'h2001_0db9_1234_5000_0000_0000_0000_0000, 52, 63);
+
+  // The start slot of 2001:dba::/32 is 0, so a /70 and a /74 take slots 0
+  // and 1, and the /78 routes slot 2
+  link_base = 128'h2001_0dba_0000_0000_a000_0000_0000_0000;
+  insert6(70, 128'h2001_0dba_0000_0001_0000_0000_0000_0000, 70);
+  insert6(74, 128'h2001_0dba_0000_0002_0000_0000_0000_0000, 74);
+  block_fill("link /78 under one /67", DS_BANK_LINK_BASE + 2, link_base, 67, 78);
+
+  source = SOURCE_NONE;
+  wait_lookups();
+  check_model_routes();
+endtask
+
 `endif

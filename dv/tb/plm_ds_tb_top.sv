@@ -450,7 +450,7 @@ module plm_ds_tb_top;
 `ifdef PLM_DS_CORE
       "v6_same_path", "v6_link_keep", "v6_link_full", "v6_ql1_worst", "v6_merge_budget",
           "v6_mixed", "v6_root_full", "ds_latency", "ds_full_rate", "ds_load", "ds_freeze_sweep",
-          "ds_publish_freeze":
+          "ds_publish_freeze", "ds_block_fill":
       ;
 `else
       "ds_axi", "ds_reset", "ds_axi_random":
@@ -474,6 +474,7 @@ module plm_ds_tb_top;
     if (test_name == "ds_load") test_ds_load();
     if (test_name == "ds_freeze_sweep") test_ds_freeze_sweep();
     if (test_name == "ds_publish_freeze") test_ds_publish_freeze();
+    if (test_name == "ds_block_fill") test_ds_block_fill();
 `else
     if (test_name == "ds_axi") test_ds_axi_registers();
     if (test_name == "ds_axi") test_ds_axi_transfers();
