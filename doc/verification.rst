@@ -111,16 +111,16 @@ Checks
    * - bank counts
      - ``bank_entries[b] + stash_used[b]`` equals the number of live
        /(25 + b) routes in the model, at quiet points of the random,
-       reset_random, stash, churn, slot_table, drain_empty, bank_fill and
-       load tests
+       reset_random, stash, churn, slot_table, drain_empty, bank_fill,
+       block_fill and load tests
    * - pool pointers
      - ``pool_high_water`` never falls outside reset, and
        ``pool_words_used`` never exceeds it
 
 Inserts that the design refuses with no space or bank full can only be
-judged in the tests that expect them (stash, nospace and churn). Those tests
-run one command at a time, and the model undoes a refused insert. In every
-other test a refused insert is an error.
+judged in the tests that expect them (stash, nospace, churn, bank_fill and
+block_fill). Those tests run one command at a time, and the model undoes a
+refused insert. In every other test a refused insert is an error.
 
 Checkers
 --------
@@ -466,6 +466,16 @@ non-zero exit on the first fatal error or at its end if any check failed.
        that point. Every route is looked up, every
        second one is deleted and all are looked up again, and the bank must
        count zero after the rest are deleted
+   * - block_fill
+     - full
+     - for every length L from /25 to /32, the 4,096 /L routes under one
+       /(L-12) block in random order, one command at a time with lookups
+       running, until the /L bank first answers bank full. The bank must hold
+       3,277 routes (80 percent of its 4,096 places, buckets and stash
+       counted) before it answers bank full, with at most 8 of them in the
+       stash when it reaches 3,277. The block is a route too, so every route
+       of the block is then looked up and a refused one answers with the
+       block
    * - sink_waits
      - full
      - a response sink that raises ``resp_ready`` only 0 to 3 cycles after it

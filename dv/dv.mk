@@ -53,7 +53,7 @@ DV_CASES := default_route same_path shadow_delete cover_24 long_prefixes statuse
 DV_TESTS := $(addprefix case_,$(DV_CASES)) reset reset_random random latency throughput slots \
             completion_phases reuse_phases slot_table updates_full_rate stash nospace churn \
             drain_empty bank_fill sink_waits traffic_independence merge_budget freeze_sweep \
-            publish_freeze
+            publish_freeze block_fill
 DV_SEED_reset := 5
 DV_SEED_reset_random := 8
 DV_SEED_random := 11
@@ -72,7 +72,9 @@ DV_SEED_traffic_independence := 19
 DV_SEED_merge_budget := 20
 DV_SEED_freeze_sweep := 9
 DV_SEED_publish_freeze := 10
+DV_SEED_block_fill := 7
 DV_ARGS_drain_empty := +MAX_CYCLES=8000000
+DV_ARGS_block_fill := +MAX_CYCLES=8000000
 DV_ARGS_load := +MAX_CYCLES=100000000
 
 dv_build_of = $(if $(filter stash nospace churn bank_fill traffic_independence,$(1)),small,full)

@@ -502,3 +502,135 @@ task automatic compare_statuses(const ref cmd_t commands[$], const ref status_e 
   $display("MEASURE independence, %s: %0d of %0d statuses differ from the run without lookups",
            run, differ, commands.size());
 endtask
+
+// Every /L route under one /(L-12) block, in random order, into the /L bank
+// of the full build until the first bank full. The block itself is a route,
+// so a refused route answers with it.
+task automatic block_fill_length(int unsigned len, bit [31:0] base);
+  localparam int unsigned BLOCK_BITS = 12;
+  localparam int unsigned PLACES = 2 * BUCKET_WAYS * BANK_BUCKETS;
+  localparam int unsigned TARGET = (PLACES * 8 + 9) / 10;
+  localparam int unsigned STASH_LIMIT = 8;
+  localparam int unsigned RECENT_KEYS = 32;
+  int unsigned bank;
+  int unsigned base_len;
+  bit [31:0] host_mask;
+  route_t routes[$];
+  route_t route;
+  status_e status;
+  int unsigned inserted;
+  int unsigned entries;
+  int unsigned stash;
+  int unsigned target_stash;
+  int unsigned first_stash_at;
+  int unsigned full_at;
+  bit target_reached;
+  string outcome;
+
+  bank = len - V4_BANK_FIRST_LEN;
+  base_len = len - BLOCK_BITS;
+  host_mask = 32'hffff_ffff >> len;
+
+  // Covering route and the block in random order
+  source = SOURCE_LIST;
+  stream_keys = '{base | ($urandom & (32'hffff_ffff >> base_len))};
+  stream_next = 0;
+  insert_route(base_len, base, NH_W'(1000 + len));
+  for (int unsigned low = 0; low < (1 << BLOCK_BITS); low++) begin
+    route.len = len;
+    route.prefix = base | (low << (32 - len));
+    route.nh = NH_W'($urandom);
+    routes.push_back(route);
+  end
+  shuffle_routes(routes);
+
+  // Fill, one command at a time, with lookups in the last routes sent
+  // and in one older route per command
+  inserted = 0;
+  target_reached = 0;
+  target_stash = 0;
+  first_stash_at = 0;
+  full_at = 0;
+  entries = 0;
+  stash = 0;
+  foreach (routes[i]) begin
+    stream_keys.push_back(routes[i].prefix | ($urandom & host_mask));
+    if (i > 0) stream_keys.push_back(routes[$urandom_range(i-1)].prefix | ($urandom & host_mask));
+    while (stream_keys.size() > RECENT_KEYS) void'(stream_keys.pop_front());
+
+    run_command(make_cmd(OP_INSERT, len, routes[i].prefix | ($urandom & host_mask), routes[i].nh),
+                status);
+    wait_advances(4);
+    entries = 32'(bank_entries[bank]);
+    stash   = 32'(stash_used[bank]);
+    if (entries + stash != board.model.count_by_len[len])
+      board.error(cycle, $sformatf(
+                  "/%0d bank holds %0d entries and %0d in the stash, model has %0d routes",
+                  len,
+                  entries,
+                  stash,
+                  board.model.count_by_len[len]
+                  ));
+
+    if (status == ST_OK) inserted++;
+    else if (status != ST_BANK_FULL)
+      board.error(cycle, $sformatf(
+                  "insert %s/%0d: status %s", ip_string(routes[i].prefix), len, status_name(status)
+                  ));
+    if (first_stash_at == 0 && stash > 0) first_stash_at = entries + stash;
+    if (!target_reached && entries + stash >= TARGET) begin
+      target_reached = 1;
+      target_stash   = stash;
+    end
+    if (status == ST_BANK_FULL) begin
+      full_at = i + 1;
+      break;
+    end
+  end
+
+  outcome = full_at > 0 ? $sformatf("bank full at insert %0d", full_at) : "no bank full";
+  $display(
+      "MEASURE block fill /%0d under %s/%0d: %0d of %0d inserted, %s, bank entries %0d and stash %0d (%0d of %0d places, %4.1f%%)",
+      len, ip_string(base), base_len, inserted, routes.size(), outcome, entries, stash,
+      entries + stash, PLACES, 100.0 * (entries + stash) / PLACES);
+  if (full_at > 0 && !target_reached)
+    board.error(cycle, $sformatf(
+                "/%0d bank full with %0d of %0d places used, below %0d",
+                len,
+                entries + stash,
+                PLACES,
+                TARGET
+                ));
+  if (first_stash_at > 0)
+    $display("MEASURE block fill /%0d: first stash entry at %0d places used", len, first_stash_at);
+  if (target_reached) begin
+    $display("MEASURE block fill /%0d: stash %0d at %0d places used", len, target_stash, TARGET);
+    if (target_stash > STASH_LIMIT)
+      board.error(cycle, $sformatf(
+                  "/%0d stash holds %0d entries at %0d places used, more than %0d",
+                  len,
+                  target_stash,
+                  TARGET,
+                  STASH_LIMIT
+                  ));
+  end
+
+  // Every route of the block answers, the refused and untried ones with the block
+  check_routes(routes);
+  check_bank_counts($sformatf("after the /%0d fill", len));
+endtask
+
+// The blocks are drawn before the first command, so a length gets the same
+// block whatever the fills before it did. Each length takes its own /8, so
+// the blocks share no trie node.
+task automatic test_block_fill();
+  bit [31:0] bases[V4_BANKS];
+  if (SMALL) fail_now("block fill test needs the full build");
+  foreach (bases[bank])
+    bases[bank] = v4_mask({8'(16 * (bank + 1) + $urandom_range(15)), 24'($urandom)},
+                          V4_BANK_FIRST_LEN + bank - 12);
+  board.allow_capacity = 1;
+  u_lookups.ready_percent = 90;
+  u_commands.ready_percent = 100;
+  foreach (bases[bank]) block_fill_length(V4_BANK_FIRST_LEN + bank, bases[bank]);
+endtask

@@ -377,7 +377,7 @@ module plm_tb_top;
       "case", "reset", "reset_random", "random", "latency", "throughput", "slots", "stash",
           "nospace", "churn", "load", "completion_phases", "reuse_phases", "slot_table",
           "updates_full_rate", "drain_empty", "bank_fill", "sink_waits", "traffic_independence",
-          "merge_budget", "freeze_sweep", "publish_freeze":
+          "merge_budget", "freeze_sweep", "publish_freeze", "block_fill":
       ;
       default: fail_now($sformatf("unknown test %s", test_name));
     endcase
@@ -406,6 +406,7 @@ module plm_tb_top;
     if (test_name == "merge_budget") test_merge_budget();
     if (test_name == "freeze_sweep") test_freeze_sweep();
     if (test_name == "publish_freeze") test_publish_freeze();
+    if (test_name == "block_fill") test_block_fill();
 
     source = SOURCE_NONE;
     wait_commands();
