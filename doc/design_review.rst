@@ -86,8 +86,10 @@ the end of the table.
        overwritten), the stash as last resort, banks sized to 80 percent with
        at most 8 stash entries at full load.
      - ``stash`` (bucket pairs forced full, the stash filled entry by entry,
-       then bank full); stash use of every bank after the full-size load
-       (``make test-load``)
+       then bank full); ``block_fill`` and ``ds_block_fill`` (every route of
+       one length under a common prefix, at least 80 percent of the places
+       before bank full); the H3 row check of ``unit_bank``; stash use of
+       every bank after the full-size load (``make test-load``)
    * - A QL1 result bucket holds up to 30 next hops, 30 hash counts and 4 link
        counts, 32 words, but the largest class was 30 words.
      - minor
