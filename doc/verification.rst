@@ -871,10 +871,14 @@ read channels independently, as the slave allows. Every write carries its own
 gaps: an address gap and a data gap count the cycles each channel waits after
 the transfer starts, so address and data can come together, address first,
 data first, or both late. A queued transfer starts in the cycle after the
-previous response, which gives back-to-back traffic. ``BREADY`` and ``RREADY``
-follow set percentages. The master also checks the slave: no ready or response
-valid while ``rst_n`` is low, no write response before both beats of the write
-and not in their cycle, and no read data before the address.
+previous response, which gives back-to-back traffic, or as soon as the slave
+has taken the previous one when a test asks for it. ``BREADY`` and ``RREADY``
+follow set percentages. A test can also have every valid fall at the next
+edge, and the lookup driver can do the same with ``req_valid``, so that both
+are low from the first cycle of reset as AXI requires of a master. The master
+also checks the slave: no ready or response valid while ``rst_n`` is low, no
+write response before both beats of the write and not in their cycle, and no
+read data before the address.
 
 The command BFM instantiates the master, so the tests reach raw registers
 through ``u_commands.u_master``. A command is staged by writing only the
@@ -935,16 +939,22 @@ Tests
        the model
    * - v4_reset
      - reset under lookup traffic and random updates, then reset 600 cycles
-       into a /4 insert, then short prefixes (/0 to /24) inserted and
-       deleted on the fresh table, with the /0 and /8 inserted and deleted
+       into a /4 insert. Then two resets in which every valid falls in the
+       first cycle of reset, one of two cycles with a write and a read taken,
+       their responses held and a second write and read waiting, followed by
+       a few route commands, and one with a lookup waiting while
+       ``resp_ready`` is mostly low. Then short prefixes (/0 to /24) inserted
+       and deleted on the fresh table, with the /0 and /8 inserted and deleted
        once more
-     - a write and two reads queued in reset are accepted in the second
-       cycle with ``rst_n`` high, STATUS reads 0x5 there and CPL_POP reads
-       0, ``irq`` low from the cycle after reset is asserted, a /0 pushed
-       in the sweep waits in the FIFO and completes ok, a lookup held from
-       the first cycle is accepted at the first ``req_ready``, which comes
-       65,536 to 65,600 cycles after reset with ``resp_ready`` high, and
-       every response and status afterwards
+     - the second write and read wait with ``AWREADY``, ``WREADY`` and
+       ``ARREADY`` low, a write and two reads queued in reset are accepted in
+       the second cycle with ``rst_n`` high, STATUS reads 0x5 there, CPL_POP
+       reads 0 and every other register its reset value, no response comes for
+       a transfer cut by reset, ``irq`` low from the cycle after reset is
+       asserted, a /0 pushed in the sweep waits in the FIFO and completes ok,
+       a lookup held from the first cycle is accepted at the first
+       ``req_ready``, which comes 65,536 to 65,600 cycles after reset with
+       ``resp_ready`` high, and every response and status afterwards
    * - v4_sink_waits
      - a response sink that raises ``resp_ready`` only after it sees
        ``resp_valid``, from reset, with 600 routes and 600 mixed commands
@@ -1247,10 +1257,13 @@ Tests
        plm_v4 offsets reading the same counts
    * - ``ds_reset``
      - top
-     - reset under traffic of both families, reset in the middle of an
-       IPv6 2000::/3 insert, a write, two reads and an IPv6 lookup waiting
-       through reset, the write and reads taken in the second cycle with
-       ``rst_n`` high and the lookup at the first ``req_ready``, an IPv6
+     - reset under traffic of both families, reset in the middle of an IPv6
+       2000::/3 insert, and the two resets of v4_reset in which every valid
+       falls in the first cycle of reset (responses held with a second write
+       and read waiting, and a lookup waiting). After each reset a write, two
+       reads and an IPv6 lookup waiting through reset, the write and reads
+       taken in the second cycle with ``rst_n`` high, every other register at
+       its reset value and the lookup at the first ``req_ready``, an IPv6
        2400::/8 pushed in the sweep, the sweep length from the first
        ``req_ready``, then IPv6 prefixes of /0 to /48 and IPv4 /8 and /12
        inserted and deleted on the fresh table, with every route looked up

@@ -64,21 +64,30 @@ module plm_axi_master
   result_t     last_write;
   result_t     last_read;
 
-  // Channel state
+  // Channel state. A transfer leaves the busy slot once the slave has taken
+  // it, and its id waits in the held list for the response.
   bit          write_busy;
   write_req_t  write_now;
   bit          aw_done;
   bit          w_done;
   int unsigned aw_wait;
   int unsigned w_wait;
+  int unsigned write_held     [$];
   bit          read_busy;
   read_req_t   read_now;
-  bit          ar_done;
   int unsigned ar_wait;
+  int unsigned read_held      [$];
 
   // Response backpressure, percent of cycles with ready high
   int unsigned bready_percent;
   int unsigned rready_percent;
+
+  // With issue_ahead set, the next write or read is presented while the
+  // response of the last one is still awaited. With hold_off set, every
+  // valid is low from the next edge, so that a test can lower them in the
+  // edge that lowers rst_n.
+  bit          issue_ahead;
+  bit          hold_off;
 
   // Counts since the last abort
   int unsigned writes_done;
@@ -99,6 +108,8 @@ module plm_axi_master
     read_busy = 0;
     bready_percent = 100;
     rready_percent = 100;
+    issue_ahead = 0;
+    hold_off = 0;
     writes_done = 0;
     reads_done = 0;
   end
@@ -138,11 +149,11 @@ module plm_axi_master
   endfunction
 
   function automatic int unsigned writes_queued();
-    return write_queue.size() + int'(write_busy);
+    return write_queue.size() + int'(write_busy) + write_held.size();
   endfunction
 
   function automatic int unsigned reads_queued();
-    return read_queue.size() + int'(read_busy);
+    return read_queue.size() + int'(read_busy) + read_held.size();
   endfunction
 
   // Waiting
@@ -234,8 +245,12 @@ module plm_axi_master
     foreach (read_queue[i]) read_results[read_queue[i].id].lost = 1;
     if (write_busy) write_results[write_now.id].lost = 1;
     if (read_busy) read_results[read_now.id].lost = 1;
+    foreach (write_held[i]) write_results[write_held[i]].lost = 1;
+    foreach (read_held[i]) read_results[read_held[i]].lost = 1;
     write_queue.delete();
     read_queue.delete();
+    write_held.delete();
+    read_held.delete();
     write_busy  = 0;
     read_busy   = 0;
     writes_done = 0;
@@ -252,12 +267,20 @@ module plm_axi_master
 
   // Write channels
   always @(posedge clk) begin
-    if (rst_n && bvalid &&
-        (!write_busy || !(aw_done || awvalid && awready) || !(w_done || wvalid && wready)))
-      board.error(cycle, "BVALID with no write held");
-    if (rst_n && bvalid && write_busy && (awvalid && awready || wvalid && wready))
-      board.error(cycle, "BVALID in the cycle of the write");
+    if (rst_n && bvalid && write_held.size() == 0) begin
+      if (write_busy && (awvalid && awready || wvalid && wready))
+        board.error(cycle, "BVALID in the cycle of the write");
+      else board.error(cycle, "BVALID with no write held");
+    end
 
+    if (rst_n && bvalid && bready && write_held.size() > 0) begin
+      int unsigned id;
+      id = write_held.pop_front();
+      write_results[id].done = 1;
+      write_results[id].resp = bresp;
+      write_results[id].resp_cycle = cycle;
+      writes_done++;
+    end
     if (rst_n && write_busy) begin
       if (awvalid && awready) begin
         aw_done = 1;
@@ -267,16 +290,13 @@ module plm_axi_master
         w_done = 1;
         write_results[write_now.id].data_cycle = cycle;
       end
-      if (bvalid && bready && aw_done && w_done) begin
-        write_results[write_now.id].done = 1;
-        write_results[write_now.id].resp = bresp;
-        write_results[write_now.id].resp_cycle = cycle;
+      if (aw_done && w_done) begin
+        write_held.push_back(write_now.id);
         write_busy = 0;
-        writes_done++;
       end
     end
 
-    if (!write_busy && write_queue.size() > 0) begin
+    if (!write_busy && write_queue.size() > 0 && (issue_ahead || write_held.size() == 0)) begin
       write_now = write_queue.pop_front();
       write_busy = 1;
       aw_done = 0;
@@ -286,14 +306,14 @@ module plm_axi_master
       write_results[write_now.id].start_cycle = cycle;
     end
 
-    if (write_busy && !aw_done && aw_wait == 0) begin
+    if (write_busy && !aw_done && aw_wait == 0 && !hold_off) begin
       awvalid <= 1;
       awaddr  <= write_now.addr;
     end else begin
       awvalid <= 0;
       awaddr  <= ADDR_W'($urandom);
     end
-    if (write_busy && !w_done && w_wait == 0) begin
+    if (write_busy && !w_done && w_wait == 0 && !hold_off) begin
       wvalid <= 1;
       wdata  <= write_now.data;
       wstrb  <= write_now.strb;
@@ -309,32 +329,31 @@ module plm_axi_master
 
   // Read channels
   always @(posedge clk) begin
-    if (rst_n && rvalid && !(read_busy && ar_done)) board.error(cycle, "RVALID with no read held");
+    if (rst_n && rvalid && read_held.size() == 0) board.error(cycle, "RVALID with no read held");
 
-    if (rst_n && read_busy) begin
-      if (arvalid && arready) begin
-        ar_done = 1;
-        read_results[read_now.id].addr_cycle = cycle;
-      end
-      if (rvalid && rready && ar_done) begin
-        read_results[read_now.id].done = 1;
-        read_results[read_now.id].resp = rresp;
-        read_results[read_now.id].data = rdata;
-        read_results[read_now.id].resp_cycle = cycle;
-        read_busy = 0;
-        reads_done++;
-      end
+    if (rst_n && rvalid && rready && read_held.size() > 0) begin
+      int unsigned id;
+      id = read_held.pop_front();
+      read_results[id].done = 1;
+      read_results[id].resp = rresp;
+      read_results[id].data = rdata;
+      read_results[id].resp_cycle = cycle;
+      reads_done++;
+    end
+    if (rst_n && read_busy && arvalid && arready) begin
+      read_results[read_now.id].addr_cycle = cycle;
+      read_held.push_back(read_now.id);
+      read_busy = 0;
     end
 
-    if (!read_busy && read_queue.size() > 0) begin
+    if (!read_busy && read_queue.size() > 0 && (issue_ahead || read_held.size() == 0)) begin
       read_now = read_queue.pop_front();
       read_busy = 1;
-      ar_done = 0;
       ar_wait = read_now.addr_gap;
       read_results[read_now.id].start_cycle = cycle;
     end
 
-    if (read_busy && !ar_done && ar_wait == 0) begin
+    if (read_busy && ar_wait == 0 && !hold_off) begin
       arvalid <= 1;
       araddr  <= read_now.addr;
     end else begin

@@ -482,6 +482,8 @@ module plm_ds_tb_top;
     if (test_name == "ds_axi") test_ds_axi_banks();
     if (test_name == "ds_reset") test_ds_reset_traffic();
     if (test_name == "ds_reset") test_ds_reset_command();
+    if (test_name == "ds_reset") test_ds_reset_held_responses();
+    if (test_name == "ds_reset") test_ds_reset_waiting_lookup();
     if (test_name == "ds_reset") test_ds_reset_short();
     if (test_name == "ds_axi_random") test_ds_axi_random();
 `endif

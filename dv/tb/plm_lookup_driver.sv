@@ -34,6 +34,10 @@ module plm_lookup_driver
   bit                      ready_plan    [$];
   bit                      plan_armed;
 
+  // With hold_off set, req_valid is low from the next edge even while a
+  // request waits, as a source may do from the first cycle of reset
+  bit                      hold_off;
+
   initial begin
     req_valid = 0;
     req_key = '0;
@@ -46,6 +50,7 @@ module plm_lookup_driver
     sink_waits = 0;
     sink_delay = 0;
     plan_armed = 0;
+    hold_off = 0;
   end
 
   function automatic void send(bit [KEY_W-1:0] key, bit family);
@@ -77,9 +82,9 @@ module plm_lookup_driver
   always @(posedge clk) begin
     if (req_valid && req_ready) void'(pending.pop_front());
 
-    if (req_valid && !req_ready) begin
+    if (req_valid && !req_ready && !hold_off) begin
       req_valid <= 1;
-    end else if (pending.size() > 0 && $urandom_range(99) < valid_percent) begin
+    end else if (!hold_off && pending.size() > 0 && $urandom_range(99) < valid_percent) begin
       req_valid <= 1;
       req_key <= pending[0].key;
       req_family <= pending[0].family;

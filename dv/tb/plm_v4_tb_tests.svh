@@ -47,6 +47,21 @@ task automatic assert_reset();
   u_commands.reset_state();
 endtask
 
+// From a falling edge, every valid falls in the edge that lowers rst_n, as a
+// master must do in reset, and the transfers are dropped half a cycle later
+task automatic assert_reset_dropping_valids();
+  u_commands.u_master.hold_off = 1;
+  u_lookups.hold_off = 1;
+  @(posedge clk);
+  rst_n <= 0;
+  @(negedge clk);
+  if (awvalid || wvalid || arvalid || req_valid)
+    board.error(cycle, "a valid is high in the first cycle of reset");
+  u_commands.reset_state();
+  u_commands.u_master.hold_off = 0;
+  u_lookups.hold_off = 0;
+endtask
+
 task automatic release_reset();
   @(posedge clk);
   rst_n <= 1;
@@ -573,6 +588,74 @@ task automatic test_v4_reset_command();
   first_accesses_checked("reset in a command");
 endtask
 
+task automatic test_v4_reset_held_responses();
+  longint start;
+
+  // Write and read taken with their responses held, and a second of each
+  // presented behind them
+  u_commands.u_master.bready_percent = 0;
+  u_commands.u_master.rready_percent = 0;
+  u_commands.u_master.issue_ahead = 1;
+  @(posedge clk);
+  void'(u_commands.u_master.write_start(REG_CMD_PREFIX0, 32'h0A0B_0C0D));
+  void'(u_commands.u_master.write_start(REG_CMD_PREFIX1, 32'h1122_3344));
+  void'(u_commands.u_master.read_start(REG_ID));
+  void'(u_commands.u_master.read_start(REG_VERSION));
+  start = cycle;
+  do begin
+    @(negedge clk);
+    if (cycle - start > 100) fail_now("the first write and read were not taken");
+  end while (!(bvalid && rvalid && awvalid && wvalid && arvalid));
+  repeat (8) begin
+    @(negedge clk);
+    if (!bvalid || !rvalid) board.error(cycle, "a held response was dropped before reset");
+    if (awready || wready || arready)
+      board.error(cycle, "a second write or read taken while a response is held");
+  end
+
+  // Two cycles of reset, then the fresh block
+  u_commands.u_master.bready_percent = 100;
+  u_commands.u_master.rready_percent = 100;
+  u_commands.u_master.issue_ahead = 0;
+  first_accesses_checked("reset with responses held", 2, 1);
+
+  // Commands and lookups on the fresh table
+  traffic = 1;
+  u_lookups.ready_percent = 80;
+  run_expect(make_cmd(OP_INSERT, 16, ip(10, 1, 0, 0), 16), ST_OK, "insert after held responses");
+  run_expect(make_cmd(OP_INSERT, 24, ip(10, 1, 2, 0), 24), ST_OK, "insert after held responses");
+  run_expect(make_cmd(OP_MODIFY, 16, ip(10, 1, 0, 0), 17), ST_OK, "modify after held responses");
+  check_model_routes();
+  run_expect(make_cmd(OP_DELETE, 24, ip(10, 1, 2, 0), 0), ST_OK, "delete after held responses");
+  run_expect(make_cmd(OP_DELETE, 16, ip(10, 1, 0, 0), 0), ST_OK, "delete after held responses");
+  check_model_routes();
+  check_error_counts("after held responses");
+  traffic = 0;
+endtask
+
+task automatic test_v4_reset_waiting_lookup();
+  longint start;
+
+  // Lookups over a few routes with the response side refusing often
+  traffic = 1;
+  u_lookups.valid_percent = 90;
+  u_lookups.ready_percent = 70;
+  for (int unsigned index = 0; index < 8; index++)
+    u_commands.send(make_cmd(OP_INSERT, 16 + index, ip(10, index, 0, 0), NH_W'(index + 1)));
+  u_commands.drain();
+  u_lookups.ready_percent = 15;
+  repeat (2000) @(posedge clk);
+
+  // Reset while a request waits, with req_valid falling in the first cycle
+  start = cycle;
+  do begin
+    @(negedge clk);
+    if (cycle - start > 1000) fail_now("no lookup request waited at the port");
+  end while (!(req_valid && !req_ready));
+  traffic = 0;
+  first_accesses_checked("reset with a lookup waiting", 4, 1);
+endtask
+
 task automatic test_v4_reset_short();
   cmd_t command;
   cmd_t short_routes[$];
@@ -620,8 +703,10 @@ task automatic test_v4_reset_short();
   traffic = 0;
 endtask
 
-// Reset, then check the accesses of the first cycle and the sweep
-task automatic first_accesses_checked(string where);
+// Reset, then check the accesses of the first cycle and the sweep. With
+// drop_valids set it is called at a falling edge.
+task automatic first_accesses_checked(string where, int unsigned low_cycles = 4,
+                                      bit drop_valids = 0);
   int unsigned write_id;
   int unsigned status_id;
   int unsigned pop_id;
@@ -632,8 +717,9 @@ task automatic first_accesses_checked(string where);
   longint sweep_cycles;
 
   u_lookups.flush();
-  assert_reset();
-  repeat (3) @(posedge clk);
+  if (drop_valids) assert_reset_dropping_valids();
+  else assert_reset();
+  repeat (low_cycles - 1) @(posedge clk);
 
   // Queued in reset, so they are presented as rst_n rises and accepted in the
   // next cycle, the first one the register block runs
@@ -660,6 +746,19 @@ task automatic first_accesses_checked(string where);
   expect_reg(REG_CMD_NH, '1, 32'h5a5a5, $sformatf("%s: CMD_NH written in the first cycle", where));
   u_commands.staged_known = 0;
   expect_reg(REG_IRQ_STATUS, '1, 0, $sformatf("%s: IRQ_STATUS in the sweep", where));
+
+  // Every other register at its reset value
+  expect_reg(REG_ID, '1, ID_VALUE, $sformatf("%s: ID", where));
+  expect_reg(REG_VERSION, '1, VERSION_VALUE, $sformatf("%s: VERSION", where));
+  expect_reg(REG_ERROR, '1, 0, $sformatf("%s: ERROR", where));
+  expect_reg(REG_IRQ_ENABLE, '1, 0, $sformatf("%s: IRQ_ENABLE", where));
+  for (int unsigned index = 0; index < 9; index++)
+    if (REG_CMD_PREFIX0 + ADDR_W'(4 * index) != REG_CMD_NH)
+      expect_reg(REG_CMD_PREFIX0 + ADDR_W'(4 * index), '1, 0, $sformatf(
+                 "%s: staging register %0d", where, index));
+  for (int unsigned status = 1; status <= 6; status++)
+    expect_reg(REG_ERR_FIRST + ADDR_W'(4 * (status - 1)), '1, 0, $sformatf(
+               "%s: count of status %0d", where, status));
 
   // A /0 pushed in the sweep waits for its end
   command = make_cmd(OP_INSERT, 0, 0, 77);

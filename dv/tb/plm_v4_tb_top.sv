@@ -317,6 +317,8 @@ module plm_v4_tb_top;
     if (test_name == "v4_axi_corners") test_axi_corners_statuses();
     if (test_name == "v4_reset") test_v4_reset_traffic();
     if (test_name == "v4_reset") test_v4_reset_command();
+    if (test_name == "v4_reset") test_v4_reset_held_responses();
+    if (test_name == "v4_reset") test_v4_reset_waiting_lookup();
     if (test_name == "v4_reset") test_v4_reset_short();
     if (test_name == "v4_sink_waits") test_v4_sink_waits();
 
