@@ -131,6 +131,13 @@ the segment, the expansion unit and the two bank units judge their unit from
 its ports and from the specification, against models small enough for the
 full-size tests. None of them keeps a copy of a table RAM.
 
+A checker takes the reset of its unit, which falls one cycle after the port's
+``rst_n``, while a source may lower its valid from the first cycle in which
+``rst_n`` is low. The properties on what an outside source drives (the request
+hold of plm_frontend_check and the AXI master holds of plm_csr_check) are
+therefore disabled by the port's ``rst_n`` as well. Every other property
+follows the unit's reset.
+
 .. list-table::
    :header-rows: 1
 

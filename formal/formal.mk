@@ -111,5 +111,6 @@ $(FORMAL_DIR)/sim/Vplm_sim_formal: $(FORMAL_SIM_SRC) formal/formal.mk
 	@mkdir -p $(FORMAL_DIR)/sim
 	verilator --binary $(DV_UNIT_OPT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique -j $(FORMAL_JOBS) \
+	  +define+PLM_FRONTEND_PORT_RST_N=rst_n \
 	  --top-module plm_sim_formal --Mdir $(FORMAL_DIR)/sim/obj -o ../Vplm_sim_formal \
 	  $(FORMAL_SIM_FLAGS) $(FORMAL_SIM_SRC)

@@ -13,7 +13,8 @@ UNIT_CSR_SRC := \
 	dv/unit/tb_csr.sv
 
 UNIT_CSR_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j $(UNIT_CSR_JOBS) --top-module tb_csr
+	--x-initial unique --x-assign unique -j $(UNIT_CSR_JOBS) --top-module tb_csr \
+	+define+PLM_CSR_PORT_RST_N=rst_n
 
 .PHONY: unit_csr
 

@@ -10,6 +10,7 @@ module plm_csr_check
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input logic                            port_rst_n,
     input logic                            s_axi_awvalid,
     input logic                            s_axi_awready,
     input logic [              ADDR_W-1:0] s_axi_awaddr,
@@ -154,17 +155,25 @@ module plm_csr_check
   assert property (disable iff (1'b0) !rst_n |->
       !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid);
 
-  // Master side held until ready
+  // Master side held until ready. A master may lower its valids in the first
+  // cycle of reset at the port, one cycle before the block's own reset.
   a_aw_stable :
-  assert property (s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(s_axi_awaddr));
+  assert property (disable iff (!rst_n || !port_rst_n)
+      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+      s_axi_awaddr
+  ));
   a_w_stable :
-  assert property (s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+  assert property (disable iff (!rst_n || !port_rst_n)
+      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
       s_axi_wdata
   ) && $stable(
       s_axi_wstrb
   ));
   a_ar_stable :
-  assert property (s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(s_axi_araddr));
+  assert property (disable iff (!rst_n || !port_rst_n)
+      s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+      s_axi_araddr
+  ));
 
   // Slave side held until ready
   a_b_stable :
@@ -498,6 +507,13 @@ module plm_csr_check
 
 endmodule
 
+// The block sees only its registered copy of the reset, so the port reset is
+// reached by name at the input of that register in the top. The unit testbench
+// resets the block from its own rst_n and defines PLM_CSR_PORT_RST_N as rst_n.
+`ifndef PLM_CSR_PORT_RST_N
+`define PLM_CSR_PORT_RST_N u_csr_reset.d
+`endif
+
 bind plm_csr plm_csr_check #(
     .DUAL_STACK(DUAL_STACK),
     .ADDR_W    (ADDR_W),
@@ -507,6 +523,7 @@ bind plm_csr plm_csr_check #(
 ) u_plm_csr_check (
     .clk                (clk),
     .rst_n              (rst_n),
+    .port_rst_n         (`PLM_CSR_PORT_RST_N),
     .s_axi_awvalid      (s_axi_awvalid),
     .s_axi_awready      (s_axi_awready),
     .s_axi_awaddr       (s_axi_awaddr),

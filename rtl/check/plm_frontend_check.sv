@@ -4,6 +4,7 @@ module plm_frontend_check
 (
     input logic             clk,
     input logic             rst_n,
+    input logic             port_rst_n,
     input logic             req_valid,
     input logic             req_ready,
     input logic [KEY_W-1:0] req_key,
@@ -27,9 +28,11 @@ module plm_frontend_check
 
   default disable iff (!rst_n);
 
-  // Request handshake
+  // Request handshake. The source may drop a waiting request in the first
+  // cycle of reset at the port, one cycle before the unit's own reset.
   a_req_hold :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(
+  assert property (disable iff (!rst_n || !port_rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
       {req_key, req_family, req_tag}
   ));
   a_req_ready_advance :
@@ -59,9 +62,17 @@ module plm_frontend_check
 
 endmodule
 
+// The unit sees only its registered copy of the reset, so the port reset is
+// reached by name in plm_core. The proof harness resets the front end from its
+// own rst_n and defines PLM_FRONTEND_PORT_RST_N as rst_n.
+`ifndef PLM_FRONTEND_PORT_RST_N
+`define PLM_FRONTEND_PORT_RST_N plm_core.rst_n
+`endif
+
 bind plm_frontend plm_frontend_check u_plm_frontend_check (
     .clk         (clk),
     .rst_n       (rst_n),
+    .port_rst_n  (`PLM_FRONTEND_PORT_RST_N),
     .req_valid   (req_valid),
     .req_ready   (req_ready),
     .req_key     (req_key),
