@@ -73,6 +73,9 @@ core's command stream.
   one publish write over up to four trie levels per part, cuckoo moves and a
   16-entry stash per bank, hold-back of freed blocks until the lookups that
   could reach them have left.
+- Bank hash rows chosen so that the routes of one length under a common
+  prefix (the /26 routes of a /14, say) spread evenly over every bucket of
+  both sub-tables.
 - IPv6: part one (/17 to /32) in PL1 to PL4, part two (/33 to /48) in QL1
   to QL4 from a root hash on the first 32 bits, 16 IPv6 long banks (/49 to
   /64), and four link banks for /65 to /128 with up to four lengths per /32
@@ -187,7 +190,8 @@ others were measured as stated.
 | Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
 | Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 58.00 (last long prefix under a 60-entry node), 58.25 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 59.75, also after a merging delete. The worst insert of the dual-stack review 51.75 alone and at most 52.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
-| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty. Measured on the RTL before the link counts left the QL1 bucket | `make test-load` |
+| Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty | `make test-load` |
+| Every route of one length under a common prefix (4,096 IPv4, 2,048 IPv6 or link), random order | no bank full below 80% of the bank's places, at most 8 stash entries at 80% | plm_v4 /25 to /32: first bank full at 97.0% to 98.2% of 4,096 places, stash empty at 80%. plm_ds IPv6 /55 and /63 and link /78 in slot 2: first bank full at 99.2% to 99.7% of 2,048 places, stash empty at 80% | `make test` (block_fill, ds_block_fill) |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths was stopped after 196,608 of 681,574 commands, all correct up to then | `make test-ds-load` |
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
