@@ -322,7 +322,9 @@ package plm_pkg;
   // Primitive polynomial of degree h3_index_w, top term left out. The two
   // sub-tables of a bank use different ones.
   function automatic logic [BANK_IDX_MAX_W-1:0] h3_poly(int unsigned group, int unsigned sub);
-    unique case (h3_index_w(group))
+    int unsigned width;
+    width = h3_index_w(group);
+    unique case (width)
       8:       return (sub == 0) ? 16'h001d : 16'h002b;
       9:       return (sub == 0) ? 16'h0011 : 16'h001b;
       default: return (sub == 0) ? 16'h0053 : 16'h0069;
@@ -344,7 +346,7 @@ package plm_pkg;
     logic carry;
     int unsigned row;
     state = 32'h9e37_79b9;
-    row = 0;
+    row   = 0;
     for (int unsigned group = GROUP_V4; group <= GROUP_LINK; group++) begin
       index_mask = BANK_IDX_MAX_W'((1 << h3_index_w(group)) - 1);
       for (int unsigned table_index = 0; table_index < h3_sub_tables(group); table_index++) begin

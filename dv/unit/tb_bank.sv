@@ -534,20 +534,21 @@ module tb_bank;
             end
             windows++;
             if (rank_of(rows) != width) begin
-              fail($sformatf("H3 group %0d bank %0d sub %0d: key bits %0d to %0d dependent",
-                             group, bank, sub, first, first + width - 1));
+              fail($sformatf("H3 group %0d bank %0d sub %0d: key bits from %0d dependent", group,
+                             bank, sub, first));
             end
           end
           if (first + 2 * width <= key_bits) begin
             logic [31:0] pairs[$];
             for (int unsigned i = first; i < first + 2 * width; i++) begin
-              pairs.push_back(((32'(H3_TABLE[h3_row(group, bank, 1, i)]) & mask) << width) |
-                              (32'(H3_TABLE[h3_row(group, bank, 0, i)]) & mask));
+              logic [31:0] index0 = 32'(H3_TABLE[h3_row(group, bank, 0, i)]) & mask;
+              logic [31:0] index1 = 32'(H3_TABLE[h3_row(group, bank, 1, i)]) & mask;
+              pairs.push_back((index1 << width) | index0);
             end
             windows++;
             if (rank_of(pairs) != 2 * width) begin
-              fail($sformatf("H3 group %0d bank %0d: key bits %0d to %0d give dependent pairs",
-                             group, bank, first, first + 2 * width - 1));
+              fail($sformatf("H3 group %0d bank %0d: key bits from %0d give dependent pairs", group,
+                             bank, first));
             end
           end
         end
