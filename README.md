@@ -222,7 +222,7 @@ others were measured as stated.
 - plm_trie_part2 and plm_alloc_mux have one mutant row each (M39 and M40), both killed on their unit benches. The first line drawn in plm_alloc_mux was set aside as an equivalent fault before any run (Mutants, section Changes to the flow).
 - Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 16 (14) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds. The free lists live in the RAMs, where k-induction would need invariants over their links and the free state RAM that have not been written, and each cycle beyond about 8 doubles the time of a bounded run. Because the lookup counts move in bursts of up to 32, the runs do hold and release blocks with up to 32 lookups in flight, which catches the planted early release F1, but they do not cover 32 cycles of allocator activity. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
 - A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
-- The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route went to the stash in two rows and into a bucket in one). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
+- The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route goes into a bucket in all three rows). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
 - The bound checkers of the bank, expansion, segment, FIFO and register units judge their units from the ports against small models, so some faults still pass them. The register checker models every register, both FIFOs and the interrupt from the bus and core transfers, but not the occupancy copies. The bank checkers compare the stash with every bucket word that a probe or the update unit reads or writes, never with a bucket that nobody touches, and the update bank checker judges an operation only by the home buckets it read. The expansion checker does not know which entries of a range must change. The segment checker remembers the last write to 1,024 addresses of each RAM (of 65,536 in plm_v4 and 131,072 in plm_ds), and its slot-read property never applies to the prefix RAM, because the expansion unit only writes it.
 - The CI command comes close to the CI limit of 120 minutes on two cores. Restricted to two cores that nothing else used, on the tree before the unit reset copies, the checker properties, mutants M39 and M40, the new steps of `v6_link_keep` and the macro model in the plm_v4 tests, it took 107 minutes (6,433 s) and 206 minutes of CPU, all passing. The final tree has not been timed on two cores. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
