@@ -22,7 +22,7 @@ Running
      - Tests
    * - plm_tb_top, full and small size
      - the rules of ``dv/dv.mk``
-     - the 25 plm_core tests of ``make test`` (``DV_TESTS``)
+     - the 28 plm_core tests of ``make test`` (``DV_TESTS``)
    * - plm_v4_tb_top, the plm_v4 top through AXI4-Lite
      - the rule of ``dv/v4.mk``
      - the four plm_v4 top tests (``DV4_TESTS``)
@@ -141,10 +141,12 @@ tested is never waived.
    * - plm_frontend.sv, plm_hash_probe_v6.sv, plm_update_bank.sv,
        plm_pkg.sv
      - ``h3_taps``, ``v6_taps``, ``root_taps``, ``link_head_taps``,
-       ``link_tail_taps``, ``rows_build``, the table builders of plm_pkg,
-       ``bitmap_pos`` and the ``st_`` stage functions
+       ``link_tail_taps``, ``rows_build``, the table builders of plm_pkg
+       and the H3 row helpers of ``h3_build``, ``bitmap_pos`` and the
+       ``st_`` stage functions
      - Each function is only called to set a localparam or a generate
-       condition, so it runs at elaboration and never in simulation.
+       condition, or only by such a function, so it runs at elaboration
+       and never in simulation.
    * - plm_pkg.sv
      - ``v4_hang_len``, ``v6_hang_len`` and ``ds_v6_bank_issue``
      - Besides localparams, each is only called with constant arguments
@@ -165,8 +167,8 @@ Results
 -------
 
 These figures come from ``make coverage`` over the runs of ``make test``,
-with every one of the 41 tests passing: the 25 plm_core tests, the four
-plm_v4 top tests, the nine dual-stack core tests and the three plm_ds top
+with every one of the 47 tests passing: the 28 plm_core tests, the four
+plm_v4 top tests, the 12 dual-stack core tests and the three plm_ds top
 tests.
 
 .. list-table::
@@ -178,15 +180,15 @@ tests.
    * - plm_allocator_pool.sv
      - 30/31 (96.8%)
      - 86/86 (100.0%)
-   * - plm_csr.sv
-     - 50/50 (100.0%)
-     - 49/54 (90.7%)
    * - plm_pkg.sv
      - 9/16 (56.2%)
      - 4/4 (100.0%)
    * - plm_trie_part2.sv
      - 6/12 (50.0%)
      - 4/4 (100.0%)
+   * - plm_update_access.sv
+     - 15/17 (88.2%)
+     - 32/32 (100.0%)
    * - plm_update_bank.sv
      - 46/46 (100.0%)
      - 49/50 (98.0%)
@@ -194,29 +196,30 @@ tests.
      - 33/33 (100.0%)
      - 41/42 (97.6%)
    * - plm_hash_bank.sv
-     - 27/29 (93.1%)
-     - 28/28 (100.0%)
+     - 31/33 (93.9%)
+     - 36/36 (100.0%)
    * - plm_update_root.sv
      - 67/68 (98.5%)
-     - 89/100 (89.0%)
+     - 92/100 (92.0%)
    * - plm_update_trie.sv
      - 92/96 (95.8%)
      - 101/102 (99.0%)
    * - plm_update_trie_blocks.sv
      - 26/34 (76.5%)
      - 12/12 (100.0%)
-   * - plm_alloc_mux.sv, plm_allocator.sv, plm_fifo.sv, plm_frontend.sv,
-       plm_hash_probe.sv, plm_hash_probe_v6.sv, plm_update_engine.sv,
-       plm_mem_mux.sv, plm_ram.sv, plm_resolver.sv, plm_segment.sv,
-       plm_trie_level.sv, plm_trie_level_ram.sv, plm_trie_walker.sv,
-       plm_update_access.sv, plm_update_bucket.sv, plm_update_trie_plan.sv
+   * - plm_alloc_mux.sv, plm_allocator.sv, plm_csr.sv, plm_fifo.sv,
+       plm_frontend.sv, plm_hash_probe.sv, plm_hash_probe_v6.sv,
+       plm_keep_reg.sv, plm_update_engine.sv, plm_mem_mux.sv, plm_ram.sv,
+       plm_resolver.sv, plm_segment.sv, plm_trie_level.sv,
+       plm_trie_level_ram.sv, plm_trie_walker.sv, plm_update_bucket.sv,
+       plm_update_trie_plan.sv
      - 100%
      - 100%
    * - total
-     - 606/635 (95.4%)
-     - 759/778 (97.6%)
+     - 624/655 (95.3%)
+     - 809/820 (98.7%)
 
-The waivers exclude 54 line points and 8 branch points. Of the points
+The waivers exclude 100 line points and 10 branch points. Of the points
 missed, 22 sit on a line whose arm is a ``return``, which Verilator does not
 count.
 

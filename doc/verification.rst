@@ -558,15 +558,15 @@ which come from ``make test-load``.
    * - slots per command
      - largest slot count per prefix length over the slots test and the
        directed cases, against 2^(16-L) + 96
-     - 65,540.5 at /0 (budget 65,632), 261.75 at /8 (352), 7.0 at /16 (97),
-       42.75 at /24 (96), 43.75 at /25 (96), all within budget
+     - 65,541.5 at /0 (budget 65,632), 262.50 at /8 (352), 7.75 at /16 (97),
+       41.75 at /24 (96), 44.00 at /25 (96), all within budget
    * - update rate
      - commands divided by cycles over the slots test, at 425 MHz
-     - 6.5 to 6.9 million per second
+     - 6.46 million per second
    * - updates at full lookup rate
      - accepted lookups per advancing cycle and completed commands per
        cycle over the 40,000-cycle window of updates_full_rate
-     - 0.75 lookups per cycle, 64.3 cycles per command (6.61 million
+     - 0.75 lookups per cycle, 67.0 cycles per command (6.34 million
        updates per second)
    * - sweep
      - advancing cycles from reset release to ``init_busy`` low
@@ -673,27 +673,27 @@ that follows takes it back to 59 by removing 10.20.240.0/20.
    * - long delete, last prefix under its position, node with 60 entries
      - 10.20.224.8/29
      - 62
-     - 57.75
+     - 58.00
    * - long insert, hash bit set
      - 10.20.0.24/29
      - 31
-     - 13.00
+     - 14.50
    * - 16-child array copy, insert
      - 10.21.240.0/24
      - 46
-     - 40.75
+     - 41.00
    * - 16-child array copy, delete
      - 10.21.240.0/24
      - 45
-     - 40.00
+     - 40.25
    * - long insert creating a PL2 dummy child in a 15-node array
      - 10.21.240.128/25
      - 47
-     - 41.00
+     - 41.75
    * - long delete emptying a child of a 16-node array
      - 10.21.240.128/25
      - 52
-     - 46.25
+     - 48.00
    * - long insert creating PL1 and PL2 dummy nodes
      - 10.22.1.128/25
      - 34
@@ -701,15 +701,15 @@ that follows takes it back to 59 by removing 10.20.240.0/20.
    * - long delete cascading to the root entry
      - 10.22.1.128/25
      - 22
-     - 16.75
+     - 20.00
    * - trie insert cascading to the root entry
      - 10.23.0.0/20
      - 16
-     - 9.25
+     - 10.00
    * - trie delete cascading to the root entry
      - 10.23.0.0/20
      - 14
-     - 8.50
+     - 9.00
 
 Every row is within its budget of 2^(16-L) + 96 slots, and the test fails
 past it. The slot table figures were counted with a bank place of 20 slots,
@@ -1370,30 +1370,30 @@ seeds of the make fragments), except the two load rows, which come from
        held high
    * - sweep
      - every core-form test
-     - 131,074 advancing cycles
+     - 131,075 advancing cycles
    * - lookup rate with updates
      - ``ds_full_rate``
-     - 30,000 lookups in 40,000 advancing cycles (0.75 per cycle), 619
-       commands in the window (64.6 cycles each, 6.58 million updates per
+     - 30,000 lookups in 40,000 advancing cycles (0.75 per cycle), 563
+       commands in the window (71.0 cycles each, 5.98 million updates per
        second at 425 MHz)
    * - QL1 bucket rows
      - ``v6_ql1_worst``
-     - alone: long insert to 60 entries 50.50 slots, trie delete and
-       insert 51.50, long delete 56.75. After a merging delete: 53.50,
-       53.50, 53.50 and 56.75, and the link delete and insert 14.00 and
-       12.00. All within 96
+     - alone: long insert to 60 entries 51.50 slots, trie delete and
+       insert 51.50, long delete 59.75. After a merging delete: 54.50,
+       53.50, 53.50 and 59.75, and the link delete and insert 17.25 and
+       14.00. All within 96
    * - worst IPv6 insert of the review
      - ``v6_merge_budget``
-     - the loaded /61 set took 63 routes, 62 in its 64 places and one in
+     - the loaded /61 set took 60 routes, 59 in its 64 places and one in
        the stash. The /61 that brings the QL1 node to 60 entries takes
-       50.50 slots alone, 51.25 after the /49 delete that keeps its root
-       entry and 51.50 after the one that releases it, all within 96. It
-       went to the stash in the first and third row and into a bucket in
-       the second. Both /49s took a fresh chunk in all four pools
+       51.75 slots alone, 52.00 after the /49 delete that keeps its root
+       entry and 52.50 after the one that releases it, all within 96. It
+       goes into a bucket in all three rows. Both /49s took a fresh chunk
+       in all four pools
    * - mixed traffic
      - ``v6_mixed``
      - 808 IPv4 and 799 IPv6 routes live at the end, 3,200 commands (10
-       already present, 35 not found, 33 bad), 162,847 lookups checked,
+       already present, 35 not found, 33 bad), 172,683 lookups checked,
        32 counted cycles for every response behind a sink that waits for
        valid
    * - load at one eighth of full size

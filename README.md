@@ -187,15 +187,15 @@ others were measured as stated.
 | Latency, plm_ds, both families | at most 36, maximum equal to minimum | 32 counted cycles for every IPv4, IPv6 and mixed response under random backpressure, under every freeze of the sweep and in the publish test. 31 cycles with `resp_ready` held high | `make test` (ds_latency, ds_freeze_sweep, ds_publish_freeze) |
 | Lookups with updates running at full rate | 318.75 M/s (3 in 4 cycles at 425 MHz) | 0.7500 per cycle, 318.75 M/s, in plm_v4 and in plm_ds. 0.7500 per cycle also in the throughput test | `make test` (updates_full_rate, throughput, ds_full_rate) |
 | Updates per second on the generated stream | at least 1 M at 425 MHz | 6.34 M (plm_v4) and 5.98 M (plm_ds, both families) with lookups at full rate | `make test` (updates_full_rate, ds_full_rate) |
-| Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 21.50 of 112, /24: 40.75 of 96, /25: 42.75 of 96 | `make test` (slots) |
+| Slots per command, generated stream | at most 2^(16-L) + 96 | /12: 22.50 of 112, /24: 41.75 of 96, /25: 44.00 of 96 | `make test` (slots) |
 | Slots per command, worst-case rows | at most 96 above /16 | plm_v4: worst row 58.00 (last long prefix under a 60-entry node), 58.25 right after a delete whose freed block merges five times. plm_ds: 60-entry QL1 bucket rows at most 59.75, also after a merging delete. The worst insert of the dual-stack review 51.75 alone and at most 52.50 after a /49 delete whose blocks merge up to the largest class, with or without the release of its root entry | `make test` (slot_table, merge_budget, v6_ql1_worst, v6_merge_budget) |
 | Statuses with and without lookup traffic | equal | 0 of 1,390 differ, buddy-pair shape reached | `make test` (traffic_independence) |
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty | `make test-load` |
 | Every route of one length under a common prefix (4,096 IPv4, 2,048 IPv6 or link), random order | no bank full below 80% of the bank's places, at most 8 stash entries at 80% | plm_v4 /25 to /32: first bank full at 97.0% to 98.2% of 4,096 places, stash empty at 80%. plm_ds IPv6 /55 and /63 and link /78 in slot 2: first bank full at 99.2% to 99.7% of 2,048 places, stash empty at 80% | `make test` (block_fill, ds_block_fill) |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
 | Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths was stopped after 196,608 of 681,574 commands, all correct up to then | `make test-ds-load` |
-| Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests gave 131,074 advancing cycles on the RTL before the reset copies | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
-| RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.4% branches (807 of 820) over the 45 top-level tests (27 plm_core, 4 plm_v4, 11 dual-stack core, 3 plm_ds top) | `make coverage` |
+| Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests give 131,075 advancing cycles | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
+| RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.7% branches (809 of 820) over the 47 top-level tests (28 plm_core, 4 plm_v4, 12 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | plm_v4: 209,279 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +887 ps, plm_ds +744 ps, both from the walk level register of plm_update_bank (its IPv6 group in plm_ds), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
