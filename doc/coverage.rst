@@ -252,11 +252,11 @@ tests do not reach, grouped by cause, and whether a test can reach it.
        case of the same step (``ST_BANK_FULL`` and the immediate free of
        the new node) is reached by ``v6_root_full``.
    * - plm_update_root.sv, link bank full
-     - ``link_bank_op.full`` on a link insert, with and without a root
-       entry created by the same command
-     - The construction of ``v6_root_full`` on a link bank: /80s under one
-       /32 whose link keys collide in both sub-tables of their slot's bank. For the variant
-       with a new root entry, the colliding entries come from other /32s.
+     - ``link_bank_op.full`` on a link insert whose root entry was created
+       by the same command (``ds_block_fill`` reaches it under an existing
+       root entry)
+     - The construction of ``v6_root_full`` on a link bank, with the
+       colliding entries from other /32s.
    * - plm_update_root.sv, unreachable
      - ``bad_command`` (plm_update_engine sends ``ROOT_LINK`` only for IPv6
        /65 to /128 with opcodes 1 to 3), a ``ROOT_RELEASE`` that finds no
@@ -287,13 +287,6 @@ tests do not reach, grouped by cause, and whether a test can reach it.
      - both functions
      - Unreachable: they only set localparams and generate conditions. They
        want waivers once the unit has settled.
-   * - plm_csr.sv
-     - reads of the dual-stack occupancy offsets in plm_v4 (``DUAL_STACK``
-       clear), and writes of the family and opcode registers with their
-       byte strobe clear
-     - A step in ``v4_axi_corners`` that reads the dual-stack occupancy
-       offsets, and one in ``ds_axi`` that writes each command register once
-       with a clear strobe.
 
 Gaps outside the dual-stack units, from the plm_v4 runs, are unchanged:
 the sweep steps of plm_update_bank and plm_update_expand never meet a write

@@ -218,7 +218,7 @@ others were measured as stated.
 - No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Every module of both tops is in one of the 17 runs, each synthesized with positive slack before placement, but only the IPv6 group of plm_update_bank and plm_csr have been laid out as far as global routing. `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) are above the 40,000 cells that route in about an hour, because plm_update_bank has no RAM to cut and fewer banks would leave part of its bank select out (synthesis document, section Place and route of the units).
 - No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. On the RTL before the reset copies, the plm_v4 netlist started from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all. Its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
-- A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
+- A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank under a root entry created by the same command in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
 - plm_trie_part2 and plm_alloc_mux have one mutant row each (M39 and M40), both killed on their unit benches. The first line drawn in plm_alloc_mux was set aside as an equivalent fault before any run (Mutants, section Changes to the flow).
 - Block ownership in the allocator is proved only to a bounded depth, 20 cycles (18 with a free advance) in plm_v4 and 16 (14) in plm_ds, shorter than the 32-cycle lookup depth of plm_ds. The free lists live in the RAMs, where k-induction would need invariants over their links and the free state RAM that have not been written, and each cycle beyond about 8 doubles the time of a bounded run. Because the lookup counts move in bursts of up to 32, the runs do hold and release blocks with up to 32 lookups in flight, which catches the planted early release F1, but they do not cover 32 cycles of allocator activity. No liveness property is proved, so a free that the hold-back queue never releases would fail no assertion (formal document, section What the proofs leave out).
 - A delete is expected never to answer no space because of the reserve blocks, but this is argued and tested at small sizes (`nospace`), not proved.
