@@ -51,7 +51,7 @@ Results
    * - response cover
      - plm_ds
      - smtbmc bitwuzla
-     - 36
+     - 40
      - all covers reached by step 33
      - 10 s
    * - hold-back queue
