@@ -225,7 +225,7 @@ others were measured as stated.
 - The worst IPv6 insert of the dual-stack review is measured without the four cuckoo moves it allows, because `v6_merge_budget` cannot force them on its /61 (the route goes into a bucket in all three rows). That its freed blocks merge up to the largest class is inferred from the pools' high-water pointers, since no port shows a merge.
 - An insert can go to the stash, or answer bank full, before four cuckoo moves when both of its walks would return to a bucket they already hold, as the architecture document states (section Trie and bank changes). `unit_bank` counts such early ends.
 - The bound checkers of the bank, expansion, segment, FIFO and register units judge their units from the ports against small models, so some faults still pass them. The register checker models every register, both FIFOs and the interrupt from the bus and core transfers, but not the occupancy copies. The bank checkers compare the stash with every bucket word that a probe or the update unit reads or writes, never with a bucket that nobody touches, and the update bank checker judges an operation only by the home buckets it read. The expansion checker does not know which entries of a range must change. The segment checker remembers the last write to 1,024 addresses of each RAM (of 65,536 in plm_v4 and 131,072 in plm_ds), and its slot-read property never applies to the prefix RAM, because the expansion unit only writes it.
-- The CI command comes close to the CI limit of 120 minutes on two cores. Restricted to two cores that nothing else used, on the tree before the unit reset copies, the checker properties, mutants M39 and M40, the new steps of `v6_link_keep` and the macro model in the plm_v4 tests, it took 107 minutes (6,433 s) and 206 minutes of CPU, all passing. The final tree has not been timed on two cores. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
+- The CI command has not been timed on eight idle cores, so its aim of 30 minutes there is unconfirmed. `.ci/run` on a clean clone took 33 minutes (1,969 s) restricted to five cores and 77 minutes (4,621 s) restricted to two, both passing. The two ran at the same time on separate cores, beside a long simulation on an eighth core. Most of the CPU goes into the five top-level testbench builds with coverage, the testbench lint, the twelve proof tasks and the mutant rebuilds.
 - `make formal` runs twelve proof tasks, about 20 minutes of CPU in all (23 minutes with the simulation), because every proof has a plm_v4 and a plm_ds task. The plm_ds ownership task with a free advance is the longest at about 5 minutes, and the plm_v4 one takes about 4.
 - The dual-stack core testbench build waits on one large C++ file, because the steps of `v6_merge_budget` share their variables and Verilator keeps them in one function of about 39,000 lines. `v6_same_path` alone runs about 9 minutes.
 - A mutant whose fault changes the set of signals Verilator keeps (M16 is one) changes the model header, so its build compiles the whole model again instead of one or two files.
