@@ -1415,9 +1415,9 @@ seeds of the make fragments), except the two load rows, which come from
        CPU. The plm_ds depths are set from these figures (below)
    * - full-size load at the final depths
      - ``make test-ds-load``
-     - not completed. The run was stopped after 196,608 of its 681,574
-       commands, 12.8 million cycles, with every status and response
-       correct up to then
+     - not completed. The run on the current hash rows was stopped after
+       524,288 of its 681,574 commands (every IPv4 route, no IPv6 route
+       yet), 34.4 million cycles, with no error reported up to then
    * - run time of the load
      - ``ds_load`` with ``+TABLE=16384 +V6_TABLE=4096`` (one thirty-second
        of full size), on the load build and on the core-form build

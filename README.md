@@ -193,7 +193,7 @@ others were measured as stated.
 | Full-size plm_v4 load, shuffled, then 10% churn, 4 /20 blocks per /16 region | 512K routes, none rejected | 524,288 accepted and 104,856 churn commands, none rejected. High water PL1 81.5%, PL2 82.8%, result 82.9%, banks at most 59.4% full, stashes empty | `make test-load` |
 | Every route of one length under a common prefix (4,096 IPv4, 2,048 IPv6 or link), random order | no bank full below 80% of the bank's places, at most 8 stash entries at 80% | plm_v4 /25 to /32: first bank full at 97.0% to 98.2% of 4,096 places, stash empty at 80%. plm_ds IPv6 /55 and /63 and link /78 in slot 2: first bank full at 99.2% to 99.7% of 2,048 places, stash empty at 80% | `make test` (block_fill, ds_block_fill) |
 | The same with 8 blocks per region | 512K routes, none rejected | missed: first refusal at route 233,114 (no space, PL2 full), 462,265 of 524,288 accepted. Measured on the RTL before the dual-stack changes | `make test-load` with `+BLOCKS=8` |
-| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths was stopped after 196,608 of 681,574 commands, all correct up to then | `make test-ds-load` |
+| Full-size dual-stack load | 512K IPv4 and 128K IPv6 routes, none rejected | all 524,288 IPv4 and 131,072 IPv6 routes accepted, then 13,107 IPv6 routes deleted and inserted again, all 26,214 ok, none rejected, 32.0 M lookups checked. High water at most 76.5% (result RAM), PL2 75.6%, QL4 52.1%, every stash empty. 10,872 s of CPU at -O2. Measured on the RTL before the RAM read pipeline, on the planning depths from which the final depths were set. The rerun at the final depths and the current hash rows was stopped after 524,288 of 681,574 commands (every IPv4 route), with no error reported up to then | `make test-ds-load` |
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests give 131,075 advancing cycles | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.7% branches (809 of 820) over the 47 top-level tests (28 plm_core, 4 plm_v4, 12 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
@@ -208,7 +208,7 @@ others were measured as stated.
 
 ## Known issues
 
-- The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths was stopped after 196,608 of its 681,574 commands, all correct up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
+- The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths and the current hash rows was stopped after 524,288 of its 681,574 commands (every IPv4 route, no IPv6 route yet), with no error reported up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
 - The block has not been shown to run at 425 MHz once laid out, and the largest RAM misses it. In the second layout run of the plm_ds result RAM (378 macros) the request from the issue registers reaches a row group about 2 mm away 574 ps too late at the slow corner after clock tree synthesis, so the request needs a second register level, one more cycle of latency. The dual-stack latency of 32 cycles has room for it (36 allowed), but plm_v4 is at its limit of 20 counted cycles, and one more stage would put it at 21. The plm_v4 result RAM (282 macros) has not been laid out. In the same floorplan its far groups would lie about 1.9 mm from the pins, close to the distance that failed. The flow's clock tree for that RAM has an insertion delay of 2.4 ns, more than a period. No run reached routing (the second ran out of memory in global routing), and the PL2 RAM has not been run.
