@@ -285,6 +285,17 @@ package plm_pkg;
 
   typedef logic [H3_ROWS-1:0][BANK_IDX_MAX_W-1:0] h3_table_t;
 
+  // Row of key bit i (bit 0 is the last key bit) of bank b, sub-table s
+  function automatic int unsigned h3_row(int unsigned group, int unsigned bank, int unsigned sub,
+                                         int unsigned bit_index);
+    unique case (group)
+      GROUP_V6:   return H3_V6_BASE + (bank * 2 + sub) * V6_BANK_KEY_W + bit_index;
+      GROUP_ROOT: return H3_ROOT_BASE + sub * ROOT_KEY_W + bit_index;
+      GROUP_LINK: return H3_LINK_BASE + (bank * 2 + sub) * LINK_KEY_W + bit_index;
+      default:    return H3_V4_BASE + (bank * 2 + sub) * V4_KEY_W + bit_index;
+    endcase
+  endfunction
+
   function automatic logic [31:0] xorshift32(logic [31:0] state);
     logic [31:0] next;
     next = state ^ (state << 13);
@@ -344,9 +355,7 @@ package plm_pkg;
     logic [BANK_IDX_MAX_W-1:0] index_mask;
     logic [BANK_IDX_MAX_W-1:0] power;
     logic carry;
-    int unsigned row;
     state = 32'h9e37_79b9;
-    row   = 0;
     for (int unsigned group = GROUP_V4; group <= GROUP_LINK; group++) begin
       index_mask = BANK_IDX_MAX_W'((1 << h3_index_w(group)) - 1);
       for (int unsigned table_index = 0; table_index < h3_sub_tables(group); table_index++) begin
@@ -355,8 +364,8 @@ package plm_pkg;
         if (power == '0) power = 1;
         for (int unsigned bit_index = 0; bit_index < h3_key_bits(group); bit_index++) begin
           state = xorshift32(state);
-          table_out[row] = (state[31:16] & ~index_mask) | power;
-          row++;
+          table_out[h3_row(group, table_index/2, table_index%2, bit_index)] =
+              (state[31:16] & ~index_mask) | power;
           carry = power[h3_index_w(group)-1];
           power = (power << 1) & index_mask;
           if (carry) power = power ^ h3_poly(group, table_index % 2);
@@ -367,17 +376,6 @@ package plm_pkg;
   endfunction
 
   localparam h3_table_t H3_TABLE = h3_build();
-
-  // Row of key bit i (bit 0 is the last key bit) of bank b, sub-table s
-  function automatic int unsigned h3_row(int unsigned group, int unsigned bank, int unsigned sub,
-                                         int unsigned bit_index);
-    unique case (group)
-      GROUP_V6:   return H3_V6_BASE + (bank * 2 + sub) * V6_BANK_KEY_W + bit_index;
-      GROUP_ROOT: return H3_ROOT_BASE + sub * ROOT_KEY_W + bit_index;
-      GROUP_LINK: return H3_LINK_BASE + (bank * 2 + sub) * LINK_KEY_W + bit_index;
-      default:    return H3_V4_BASE + (bank * 2 + sub) * V4_KEY_W + bit_index;
-    endcase
-  endfunction
 
   // Hash of an entry key of any group, given in the low bits of a link-wide
   // key. Key bits beyond the prefix length must be zero.
