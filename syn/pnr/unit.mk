@@ -91,7 +91,26 @@ include $(PLM_ROOT)/syn/asap7_common.mk
 # The hash trees of the IPv6 and link banks unroll past the default loop limit
 export SYNTH_SLANG_ARGS = --unroll-limit=65536
 
+# Floorplan
+# Runs with RAM macros pack them with a 5 um halo, so that the channels between
+# facing pin edges hold the buffers of the clock and the RAM inputs (with the
+# 2 um of make synth, a macro's clock pin hung on a long unbuffered wire and
+# the power grid could not cross a 1 um channel). Their core is sized for 50%
+# utilization and the clock port sits in the middle of the bottom edge, which
+# shortens the clock tree over the larger die.
+PNR_MACRO_RUNS = update_root segment hash_bank_v4 trie_walker trie_part2 hash_bank_v6 \
+  hash_bank_link update_expand allocator
+ifneq ($(filter $(PNR_RUN),$(PNR_MACRO_RUNS)),)
+export MACRO_PLACE_HALO = 5 5
+PNR_UTILIZATION ?= 50
+export IO_CONSTRAINTS = $(PLM_ROOT)/syn/pnr/clock_pin.tcl
+endif
 PNR_UTILIZATION ?= 40
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
+
+# Hold is repaired on placement and global-route parasitics, and the extracted
+# wires of the routed design move the figure by a few tens of ps, so we repair
+# to a margin that keeps the final hold slack positive.
+export HOLD_SLACK_MARGIN = 40
 
 export POST_FINAL_REPORT_TCL = $(PLM_ROOT)/syn/pnr/unit_report.tcl
