@@ -169,8 +169,12 @@ module plm_ram
         logic [WORD_ADDR_W-1:0] request_addr_q;
         logic [      WIDTH-1:0] request_wdata_q;
 
-        // Request register of the group, placed with its macros and loaded
-        // only when the group is addressed
+        // Request register of the group, placed with its macros. Only the
+        // enable bit takes the group decode, and the word loads at every
+        // advance. A decoded load enable would have to fan out across the
+        // group in the same cycle as the wire from the issue stage. A word
+        // meant for another group is harmless because the macro enables and
+        // the held registers are gated by the enable bit.
         plm_keep_reg #(
             .WIDTH(1),
             .RESET(1'b1)
@@ -187,7 +191,7 @@ module plm_ram
         ) u_request (
             .clk  (clk),
             .rst_n(rst_n),
-            .en   (advance && issue_en),
+            .en   (advance),
             .d    ({write, issue_local, WORD_ADDR_W'(addr), wdata}),
             .q    ({request_write_q, request_row_q, request_addr_q, request_wdata_q})
         );
