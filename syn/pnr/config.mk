@@ -79,5 +79,21 @@ export GLOBAL_PLACEMENT_ARGS = -bin_grid_count 512
 
 export POST_RESIZE_TCL = $(PLM_ROOT)/syn/pnr/long_wires.tcl
 
+# The cells cover so little of the core that routability-driven placement has
+# nothing to spread, and global placement with its trial routes of the whole
+# die peaked at 12 GB.
+export GPL_ROUTABILITY_DRIVEN = 0
+
+# Clock tree
+# The clock runs on M6 and M7, the least resistive routing layers, and
+# layer_rc.tcl gives the estimates the same layers. Buffers are
+# spaced 200 um apart and the levels balanced, which leaves 7 or 8 buffers
+# from the pin to a sink instead of 30.
+export MIN_CLK_ROUTING_LAYER = M6
+export LAYER_PARASITICS_FILE = $(PLM_ROOT)/syn/pnr/layer_rc.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -balance_levels \
+  -distance_between_buffers 200 -sink_clustering_size 20 -sink_clustering_max_diameter 60 \
+  -buf_list {BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R} -root_buf BUFx24_ASAP7_75t_R
+
 # Figures for check.awk and the worst paths
 export POST_FINAL_REPORT_TCL = $(PLM_ROOT)/syn/pnr/unit_report.tcl
