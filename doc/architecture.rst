@@ -361,8 +361,11 @@ read returns the word of the first access. Each group keeps its row hit for
 the output select and its group hit for the final select. Each group also
 keeps its own advance register, loaded from the output-ready term like the
 copy of every unit, because one register driving the re-read selects and
-output enables of a large RAM cannot reach them all within a cycle. The
-request and held registers of a group load only when the group is addressed.
+output enables of a large RAM cannot reach them all within a cycle. Only the
+request enable of a group takes the group decode. The rest of the request
+register loads at every advance, so the decode drives one flop at the far end
+of the wire from the issue stage instead of the whole register. The held
+registers of a group load only when the group is addressed.
 
 The request registers, the held addresses and every other register that
 exists only to cut fanout are built from plm_keep_reg, a register in a module

@@ -267,8 +267,8 @@ counts out of the QL1 bucket.
        synthesis, which is the fanout the change removes.
      - serious
      - Every such copy is a plm_keep_reg, whose hierarchy synthesis keeps,
-       and the request and held registers of a group load only when the
-       group is addressed.
+       and the held registers of a group load only when the group is
+       addressed.
      - a Yosys run of the front end with three unit copies keeps every copy;
        no make target counts the copies of a full synthesis yet
    * - RAM read pipeline: the phase copies counted on their own. A copy that
