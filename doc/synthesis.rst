@@ -836,70 +836,79 @@ does (the advance loaded from a ``ready`` input standing for the
 output-ready term), and feeds the word through the walker's lane select into
 a register. ``PNR_RAM=pl2`` takes the plm_ds PL2 node RAM instead. The depths
 come from plm_ds_pkg. Each row group of plm_ram forms one block of macros in
-facing pairs (syn/pnr/macro_array.tcl), so that the group's request and
-output registers sit among its own macros, and every port sits in the middle
-of the bottom edge. The target fails on an unrouted net, a router violation,
-or a negative setup or hold slack at either corner (syn/pnr/check.awk).
+facing pairs (syn/pnr/macro_array.tcl), and every port sits in the middle of
+the bottom edge. The target fails on an unrouted net, a router violation, or
+a negative setup or hold slack at either corner (syn/pnr/check.awk).
 
-Two runs have been made and neither reached routing, so the target has not
-passed. The figures below are from OpenROAD's timing of the saved database of
-the stage named, with placement parasitics.
+The target has not passed, and no run has reached routing. The die is 1.74
+by 1.47 mm, so the far row groups lie about 2 mm from the pins.
 
-.. list-table::
-   :header-rows: 1
+Clock tree
+~~~~~~~~~~
 
-   * - Run
-     - Last stage
-     - Worst path
-     - Setup slack WC (ps)
-   * - 410 macros in groups of 16 rows, one advance register for the RAM
-     - clock tree repair, stopped
-     - advance register through a group's re-read select to the macros,
-       after detailed placement with an ideal clock
-     - -2,335
-   * - 378 macros in groups of 8 rows, an advance copy per group
-     - clock tree synthesis; global routing ended when the machine ran out
-       of memory (11.4 GB peak)
-     - issue register to the request register of a far row group, after
-       clock tree synthesis
-     - -574
-
-In the second run synthesis gave 22,298 cells including the macros on a die
-of 1.74 by 1.47 mm, and 114,309 cells after clock tree synthesis. The figures
-after clock tree synthesis are as follows.
+The clock is routed on M6 and M7 (``MIN_CLK_ROUTING_LAYER``), and
+syn/pnr/layer_rc.tcl gives the clock estimates the resistance of those layers.
+The platform's clock wire figure (51 ohm/um) is above that of every routing
+layer, and with it the tree builder spaced its buffers so closely that a
+sink sat behind 29 to 30 BUFx24. The clock arrived 2.6 ns after the pin at
+WC, more than a period, which is why every port path failed in the earlier
+runs. ``CTS_ARGS`` now spaces the buffers 200 um apart and balances the
+levels. The table gives the clock arrival at the sinks after clock tree
+synthesis alone (no timing repair, placement parasitics) on the placement of
+``make pnr-ram`` before the RTL change described below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Paths
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-   * - all, ports included
-     - -2,106
-     - -1,921
-     - -977
-     - -1,423
-   * - register to register, macros included
-     - -574
-     - +75
-     - +403
-     - -137
+   * - Settings
+     - Buffers to a sink
+     - Arrival WC (ns)
+     - Arrival BC (ns)
+   * - flow defaults
+     - 29 to 30
+     - up to 2.6
+     - not read
+   * - clock estimate from M6 and M7
+     - 29 to 30
+     - 1.47 to 1.91
+     - 0.91 to 1.27
+   * - as the last, buffers 200 um apart, levels balanced
+     - 7 to 8
+     - 1.07 to 1.59
+     - 0.71 to 1.13
 
-The per-group advance copies removed the worst paths of the first run. The
-path that now fails starts at the issue registers by the pins and ends at
-the request register of a row group at the far side of the array, about
-2 mm away, with the request enable decoded from the address on the way. A
-single register stage cannot cover that distance in one cycle, so the
-request needs a fan-out tree of two register levels, one cycle more. The
-clock tree reaches the registers about 2.4 ns after the clock pin at WC,
-more than a period, which makes every port path fail: a word leaves the
-consumer register after the output delay's budget, and an input arrives
-at the issue registers long before the late clock edge. The port delays
-assume a neighbour whose clock arrives with the ideal clock. In the core the
-walker's registers hang on the same tree, but that is not shown by this
-run. The path from the group output registers through the final select into the
-consumer, which failed by 966 ps in the first run, is not among the five
-worst register endpoints after clock tree synthesis, and its own slack was
-not read out. The PL2 run has not been made.
+Even a good tree over this array reaches the far macros about 1 ns after the
+pin at WC, because repeated wire in ASAP7 costs some 0.3 ns per mm on M6 and
+M7 and more on the lower layers. The port delays are measured from an ideal
+clock, so every input needs about 1 ns of hold delay before its register,
+which the hold repair must add (about 85 inputs). The output register must
+also see its clock early enough to meet the 706 ps output delay, which
+leaves it 1.5 ns of clock arrival. The 0.5 ns skew left in the last row
+above is still to be reduced.
+
+Request path
+~~~~~~~~~~~~
+
+On the same placement with an ideal clock, the worst setup slack was -722 ps
+at WC, from an issue register by the pins to the request register of row
+group 22. The word reached the group after 1.48 ns through 17 buffers, and
+the group decode then drove the load enable of the 75-bit request register
+through a chain of 12 buffers spread over the group (1.3 ns). The request
+word of a group now loads at every advance and only its enable bit takes the
+decode (see "RAM read pipeline" in the architecture document), which keeps
+the latency and removes that chain. Its effect has not been measured in a
+layout yet.
+
+Placement
+~~~~~~~~~
+
+That placement took 48 minutes, and global placement peaked at 12 GB with
+routability-driven placement, which ``GPL_ROUTABILITY_DRIVEN = 0`` now turns
+off. The placer put the group advance registers 300 to 600 um from their
+blocks, towards the pins, and the harness registers 117 to 492 um above the
+pins. Some group output registers lie so far from their own group that the
+path from the group's advance register to them took 40 buffers (-692 ps at
+WC with an ideal clock). Placing each group's registers inside its block,
+with a placement region per group, is the next step. The core rows carry
+about 385,000 tap cells against 57,000 logic cells and buffers, which makes
+detailed placement take 7 GB.
