@@ -866,7 +866,7 @@ synthesis alone (no timing repair, placement parasitics) on the placement of
      - Arrival BC (ns)
    * - flow defaults
      - 29 to 30
-     - up to 2.6
+     - about 2.6
      - not read
    * - clock estimate from M6 and M7
      - 29 to 30
@@ -883,7 +883,7 @@ M7 and more on the lower layers. The port delays are measured from an ideal
 clock, so every input needs about 1 ns of hold delay before its register,
 which the hold repair must add (about 85 inputs). The output register must
 also see its clock early enough to meet the 706 ps output delay, which
-leaves it 1.5 ns of clock arrival. The 0.5 ns skew left in the last row
+leaves it about 1.5 ns of clock arrival. The 0.5 ns skew left in the last row
 above is still to be reduced.
 
 Request path
@@ -904,11 +904,11 @@ Placement
 
 That placement took 48 minutes, and global placement peaked at 12 GB with
 routability-driven placement, which ``GPL_ROUTABILITY_DRIVEN = 0`` now turns
-off. The placer put the group advance registers 300 to 600 um from their
+off. The placer put some group advance registers up to 600 um from their
 blocks, towards the pins, and the harness registers 117 to 492 um above the
 pins. Some group output registers lie so far from their own group that the
-path from the group's advance register to them took 40 buffers (-692 ps at
-WC with an ideal clock). Placing each group's registers inside its block,
+path from the group's advance register to them ran through more than 30
+buffers (-692 ps at WC with an ideal clock). Placing each group's registers inside its block,
 with a placement region per group, is the next step. The core rows carry
-about 385,000 tap cells against 57,000 logic cells and buffers, which makes
-detailed placement take 7 GB.
+about 385,000 tap cells against 57,000 logic cells and buffers, and
+detailed placement peaked at 7 GB.
