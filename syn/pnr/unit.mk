@@ -43,6 +43,7 @@ ifeq ($(PNR_RUN),trie_walker)
 export DESIGN_NAME = plm_pnr_trie_walker
 export VERILOG_TOP_PARAMS = PL1_DEPTH 4096 PL2_DEPTH 4096 PL3_DEPTH 4096 PL4_DEPTH 4096 \
   RESULT_DEPTH 4096
+PNR_UTILIZATION ?= 50
 endif
 ifeq ($(PNR_RUN),trie_part2)
 export DESIGN_NAME = plm_pnr_trie_part2
@@ -95,14 +96,15 @@ export SYNTH_SLANG_ARGS = --unroll-limit=65536
 # Runs with RAM macros pack them with a 5 um halo, so that the channels between
 # facing pin edges hold the buffers of the clock and the RAM inputs (with the
 # 2 um of make synth, a macro's clock pin hung on a long unbuffered wire and
-# the power grid could not cross a 1 um channel). Their core is sized for 50%
-# utilization and the clock port sits in the middle of the bottom edge, which
-# shortens the clock tree over the larger die.
+# the power grid could not cross a 1 um channel). Their clock port sits in the
+# middle of the bottom edge, which shortens the clock tree. The walker's core is
+# sized for 50% utilization to shorten it further. At 50% the macros of
+# update_root and hash_bank_v4 no longer fit with the halo, so the other runs
+# keep 40%.
 PNR_MACRO_RUNS = update_root segment hash_bank_v4 trie_walker trie_part2 hash_bank_v6 \
   hash_bank_link update_expand allocator
 ifneq ($(filter $(PNR_RUN),$(PNR_MACRO_RUNS)),)
 export MACRO_PLACE_HALO = 5 5
-PNR_UTILIZATION ?= 50
 export IO_CONSTRAINTS = $(PLM_ROOT)/syn/pnr/clock_pin.tcl
 endif
 PNR_UTILIZATION ?= 40
