@@ -536,8 +536,27 @@ flow for ASAP7, one run at a time, to the end of detailed routing and the
 final report. A run holds one unit or a small group of units. Every run uses
 the one flow configuration syn/pnr/unit.mk, in which ``PNR_RUN`` names the
 run, and syn/constraints.sdc. ``make pnr-<run>`` does a single run, and
-``PNR_CORES`` sets the threads of each run (3 by default). The flow settings
-are those of ``make synth``, with the core sized for 40% utilization.
+``PNR_CORES`` sets the threads of each run (every core by default). ``make
+-jN pnr`` makes N runs at once, but the detailed router alone takes 4 to 14 GB
+per run (see Results), so two at once is the most that 24 GB holds. The flow
+settings are those of ``make synth``, with the core sized for 40%
+utilization, and the hold repair aims at a 40 ps margin
+(``HOLD_SLACK_MARGIN``), because the slack after extraction of the routed
+wires came out up to 13 ps below the figure the repair had reached on
+global-route parasitics.
+
+The runs with RAM macros differ in three settings. Their macros get a 5 um
+halo instead of 2 um, so that the channels between facing pin edges hold
+buffers. With 2 um the buffer that drove a macro's clock pin stood up to
+hundreds of microns away, the macros' clock arrived more than 1.2 ns after
+that of the registers, and the hold repair gave up after 5,585 buffers
+(plm_trie_walker). In plm_update_expand the power grid could not cross a 1 um
+channel. The clock port of these runs sits in the middle of the bottom edge
+(syn/pnr/clock_pin.tcl), and the walker's core is sized for 50% utilization.
+Both shorten the clock tree. On the walker's placement, the clock tree alone
+(no repair) reaches its sinks between 659 and 1,277 ps after the clock port
+at WC with the 5 um halo, and between 412 and 929 ps with the port and the
+smaller core as well.
 
 A unit with flat ports (plm_csr) is its own top. Every other run has a thin
 top ``plm_pnr_<name>`` in syn/pnr/ that instantiates the unit and its
@@ -716,10 +735,13 @@ in a probe run and are tied off in its top.
 
 The worst path of every hash_bank run goes from ``compare_key`` through the
 stash compare to ``stash_query_data``, port to port, so it carries both port
-delays. ``update_bank_v6`` and ``update_bank_link`` are above the 40,000 cells
-that route in about an hour. plm_update_bank has no RAM whose depth could be
-cut, and a smaller bank count would leave part of the group's bank select out
-of the run, so both runs are kept whole.
+delays. ``update_bank_v6`` and ``update_bank_link`` are above 40,000 cells.
+plm_update_bank has no RAM whose depth could be cut, and most of its logic
+grows with the bucket word (the two walks' path words, the read and write
+words), not with the bank count. At 8 banks the IPv6 group still synthesizes
+to 48,136 cells, and the link group at 2 banks to 71,642. Only a narrower key
+would bring them under 40,000, and that would drop the widest compare and
+hash paths of the unit, so both runs are kept whole.
 
 Every module of plm_v4 and plm_ds other than the tops (plm_v4, plm_ds and
 plm_core) is in at least one run. The units of plm_v4 are the same modules
@@ -768,60 +790,146 @@ with ``DUAL_STACK`` clear, and the runs take the wider plm_ds form.
 Results
 ~~~~~~~
 
-No run has finished detailed routing, so ``make pnr`` has not passed. The
-table gives the figures of each run after clock tree synthesis, from
-unit_report.tcl, with the clock propagated and placement estimates of the
-parasitics.
+``make pnr`` has not passed. The table gives the last figures of every run,
+with the settings it ran on. The slack figures of a finished run come from
+unit_report.tcl on the routed design with extracted parasitics. A run
+without slack figures stopped where the table says.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Last step reached
+     - Settings
+     - Result
      - Setup WC (ps)
      - Hold WC (ps)
      - Setup BC (ps)
      - Hold BC (ps)
-   * - ``update_bank_v6``
-     - global routing
-     - +201
-     - +0.3
-     - +829
-     - +39
+     - Cells
+   * - ``frontend``
+     - before the hold margin
+     - pass
+     - +547.6
+     - +100.3
+     - +767.1
+     - +49.7
+     - 8,886
+   * - ``probe_v4``
+     - before the hold margin
+     - pass
+     - +929.5
+     - +96.0
+     - +1,330.1
+     - +47.3
+     - 7,641
    * - ``csr``
-     - detailed routing
-     - +592
-     - -0.1
-     - +757
-     - +48
-   * - ``update_bank_link``
-     - synthesis
+     - current
+     - pass
+     - +721.5
+     - +85.2
+     - +823.7
+     - +50.4
+     - 24,969
+   * - ``update_engine``
+     - current
+     - pass
+     - +50.2
+     - +98.1
+     - +795.1
+     - +45.6
+     - 31,897
+   * - ``probe_v6``
+     - current
+     - pass
+     - +856.5
+     - +85.5
+     - +1,239.3
+     - +41.5
+     - 31,056
+   * - ``update_root``
+     - 2 um halo, no hold margin
+     - routed with no violation, hold missed at BC
+     - +1,087.4
+     - +57.4
+     - +1,392.0
+     - -12.9
+     - 4,590
+   * - ``trie_walker``
+     - current
+     - stopped in clock tree synthesis, hold repair at its buffer limit
+       (10,970 buffers)
+     -
+     -
+     -
+     -
+     -
+   * - ``trie_part2``, ``hash_bank_v4``, ``segment``
+     - 2 um halo
+     - stopped in clock tree synthesis, hold repair at its buffer limit
+     -
+     -
+     -
+     -
+     -
+   * - ``hash_bank_v6``
+     - 2 um halo
+     - stopped by memory in detailed routing (11.7 GB)
+     -
+     -
+     -
+     -
+     -
+   * - ``allocator``
+     - 2 um halo, hold margin
+     - stopped by memory in detailed routing (13.8 GB)
+     -
+     -
+     -
+     -
+     -
+   * - ``update_bank_v4``
+     - hold margin
+     - stopped by memory in detailed routing (7.7 GB, three other runs
+       beside it)
+     -
+     -
+     -
+     -
+     -
+   * - ``update_expand``
+     - 2 um halo
+     - stopped by the power grid (a 1 um channel between macros)
+     -
+     -
+     -
+     -
+     -
+   * - ``hash_bank_link``, ``update_bank_v6``, ``update_bank_link``
+     - none
+     - not run
+     -
      -
      -
      -
      -
 
-After global routing and its repair, the flow's reports count no setup or
-hold violation in either run. They give +125 ps setup and +50.6 ps hold slack
-(at BC) for the IPv6 group, and +563 ps setup and +29.6 ps hold slack (at WC)
-for plm_csr. A second run of plm_csr, on the select decode of the register
-block, again had no setup or hold violation after global routing, with +712
-ps setup slack at WC. Its detailed routing was stopped in the second
-iteration, with 6,250 violations left after the first, so neither plm_csr
-run has a routed figure. Both plm_update_bank runs were made with the
-earlier harness, which left ``query_valid`` unconnected, so part of the
-unit's logic was not in them. In the IPv6 group the clock reaches the end register of the
-worst path 342 ps after the clock port at WC, more than the 235 ps minimum
-input delay, so the hold of the input paths is closest at the slow corner and
-rests on the hold buffers of the clock tree step.
+In the runs that pass, the clock reaches the registers at most 334 ps after
+the clock port after clock tree synthesis (``csr`` 262 ps, ``update_engine``
+288 ps, ``probe_v6`` 334 ps), so the hold repair has little to add on the
+input paths. The
+runs with RAM macros have larger dies, and their clock trees reach the RAM
+request registers much later. In the walker with the current settings, clock
+tree synthesis alone gives arrivals of 412 to 929 ps at WC, and 357 to 825 ps
+with the clock on M6 and M7 as in the result RAM run. Every input bit that
+reaches such a register (a slot write word of 117 bits per RAM, for
+example) then needs some 0.6 ns of hold delay behind the 235 ps minimum
+input delay, and the repair stops at its limit on added buffers. Making the
+clock reach these registers earlier, by a tree that is aware of the macro
+channels or by registers placed nearer the tree's root, has not been done.
 
-The worst setup path of the IPv6 group starts at the walk level register
-``level_q``, as in the synthesis figures, and runs through its buffer tree,
-the walk word select and the hash of the victim's key. It ends at a bank port
-address register after global placement (+200 ps) and after global routing
-(+125 ps), and at the walk's path index register after the clock tree
-(+201 ps). The worst path of plm_csr runs from ``rst_n`` to the
-``s_axi_wready`` port.
+The detailed router took 4 GB (``frontend``) to 8 GB (``update_root``) on
+the small runs, and more on the runs with more macros, which is why no more
+than two runs should be made at once on a machine of 24 GB.
 
 Place and route of the result RAM
 ---------------------------------

@@ -199,8 +199,8 @@ others were measured as stated.
 | Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
 | Synthesis, full-size plm_core | | plm_v4: 209,279 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
 | Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +887 ps, plm_ds +744 ps, both from the walk level register of plm_update_bank (its IPv6 group in plm_ds), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
-| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached: no run has finished detailed routing. Every module of both tops is now in one of 17 runs (synthesis document, Runs), of which two are above the 40,000 cells aimed at. After clock tree synthesis the IPv6 group of plm_update_bank had +201 ps and plm_csr +592 ps setup slack at WC, with hold slack of +0.3 ps and -0.1 ps at WC and at least +39 ps at BC. After global routing +125 ps and +563 ps setup with no violation, and +712 ps in a second plm_csr run, whose detailed routing was stopped with 6,250 violations after its first iteration (synthesis document, Place and route of the units) | `make pnr` |
-| plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached in two runs. The second, on the current plm_ram (an advance copy per group of 8 rows), ended in global routing when the machine ran out of memory. After clock tree synthesis its register-to-register paths had -574 ps setup at WC (issue register to a far group's request register) and +403 ps at BC, hold +75 ps at WC and -137 ps at BC. With the ports, -2,106 ps setup and -1,921 ps hold at WC, because the clock tree reaches the registers 2.4 ns after the clock pin. The first run, with one advance register, had -2,335 ps after detailed placement (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
+| Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached. Five of the 17 runs pass: `frontend`, `probe_v4`, `csr`, `update_engine` and `probe_v6`, with the worst setup slack +50 ps at WC (`update_engine`) and the worst hold slack +42 ps at BC (`probe_v6`). `frontend` and `probe_v4` passed before the 40 ps hold margin was set and have not been run again. No run with RAM macros passes: the clock tree reaches its registers up to about 0.8 ns after the clock port at WC, the input paths then need more hold buffers than the repair may add, and the detailed router took 8 to 14 GB for the macro runs that got that far. Three runs have not been laid out at all (synthesis document, Place and route of the units, Results) | `make pnr` |
+| plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached, and not run to the end since the clock and request changes. On the last placement, clock tree synthesis alone with the current clock settings gave a clock arrival of 1.07 to 1.59 ns at WC, and -957 ps setup and -931 ps hold at WC before any repair. Before the request change the register-to-register setup slack was -722 ps at WC with an ideal clock (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
 | Hold-back proof | proved, plm_ds block ownership past its lookup depth | hold-back queue of the three-pool (plm_v4) and nine-pool (plm_ds, with plm_alloc_mux) allocator: k-induction, depth 4. Block ownership bounded: plm_v4 depth 20 (18 with a free advance), plm_ds depth 16 (14 with a free advance), with lookups accepted and retired in bursts of up to 32, so every number in flight up to the lookup depth is reached. Missed for plm_ds ownership, whose 16 cycles fall short of the 32-cycle lookup depth | `make formal` |
 | Protocol models | no error | IPv4 update protocol 1.77 M and 17.6 M states (pipeline model on the new schedule); IPv6 root entry and link slots of one /32 1.70 M states; no error | `make model` |
@@ -211,11 +211,11 @@ others were measured as stated.
 - The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths and the current hash rows was stopped after 524,288 of its 681,574 commands (every IPv4 route, no IPv6 route yet), with no error reported up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
 - The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
-- The block has not been shown to run at 425 MHz once laid out, and the largest RAM misses it. In the second layout run of the plm_ds result RAM (378 macros) the request from the issue registers reaches a row group about 2 mm away 574 ps too late at the slow corner after clock tree synthesis, so the request needs a second register level, one more cycle of latency. The dual-stack latency of 32 cycles has room for it (36 allowed), but plm_v4 is at its limit of 20 counted cycles, and one more stage would put it at 21. The plm_v4 result RAM (282 macros) has not been laid out. In the same floorplan its far groups would lie about 1.9 mm from the pins, close to the distance that failed. The flow's clock tree for that RAM has an insertion delay of 2.4 ns, more than a period. No run reached routing (the second ran out of memory in global routing), and the PL2 RAM has not been run.
-- Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. No layout has been run since, so it is not known whether one copy reaches every reset flop of the largest units (the probes, the update banks and the result RAM) within a cycle, or whether they need more copies, as the advance did per row group. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
+- The block has not been shown to run at 425 MHz once laid out, and the largest RAM has not been laid out to the end. `make pnr-ram` (plm_ds result RAM, 378 macros) now routes its clock on M6 and M7 with estimates from those layers, which brings the clock arrival from about 2.6 ns to 1.07 to 1.59 ns at WC after clock tree synthesis alone, still with 0.5 ns of skew and about 1 ns of hold delay to add on each input. The request register of a row group now loads its word at every advance, so only its enable bit takes the group decode; before that change the path from the issue registers to a group about 2 mm away missed setup by 722 ps at WC with an ideal clock, half of it in the decoded load enable. No run has been made since these changes, and placement put some group registers up to 600 um from their groups. If the request still misses, a second register level costs a cycle, which plm_ds has room for (32 of 36) and plm_v4 has not (20 of 20). The plm_v4 result RAM (282 macros) and the PL2 RAM have not been laid out (synthesis document, Place and route of the result RAM).
+- Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. In the unit layouts that pass (among them both probes, with the banks as stand-ins) one copy reaches every reset flop within the cycle. For the update banks and the result RAM it is not known, because their layouts have not finished. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
-- No unit has been shown to close timing after routing, because no run of `make pnr` has finished detailed routing. Every module of both tops is in one of the 17 runs, each synthesized with positive slack before placement, but only the IPv6 group of plm_update_bank and plm_csr have been laid out as far as global routing. `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) are above the 40,000 cells that route in about an hour, because plm_update_bank has no RAM to cut and fewer banks would leave part of its bank select out (synthesis document, section Place and route of the units).
+- `make pnr` fails. Five unit runs pass (`frontend`, `probe_v4`, `csr`, `update_engine`, `probe_v6`); `frontend` and `probe_v4` predate the 40 ps hold margin of the flow settings. Every run with RAM macros misses. In `trie_walker`, `trie_part2`, `hash_bank_v4` and `segment` the hold repair after clock tree synthesis stops at its buffer limit (5,585 buffers in the walker with the 2 um halo, 10,970 with the current settings), because the clock reaches the RAM request registers up to about 0.8 ns after the clock port at WC while an input may change 235 ps after the edge, and with the clock on M6 and M7 the tree still arrives 357 to 825 ps late. Shortening the tree over the macro channels, or fewer input bits at those registers, is not done. `update_root` routed clean with -12.9 ps hold at BC before the hold margin; its run with the current settings, and those of `hash_bank_v4` and `update_bank_v4`, are listed with their last figures in the synthesis document. `hash_bank_v6`, `allocator` and `update_bank_v4` were stopped by the machine's memory in detailed routing (11.7, 13.8 and 7.7 GB, with other runs beside them). `update_expand` was stopped by the power grid at the 2 um halo and has not been laid out since. `hash_bank_link`, `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) have not been run. The two update bank runs are kept whole because only a narrower key would bring them under 40,000 cells (synthesis document, section Place and route of the units).
 - No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. On the RTL before the reset copies, the plm_v4 netlist started from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all. Its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank under a root entry created by the same command in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
