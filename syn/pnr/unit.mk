@@ -60,6 +60,7 @@ endif
 ifeq ($(PNR_RUN),hash_bank_v4)
 export DESIGN_NAME = plm_pnr_hash_bank
 export VERILOG_TOP_PARAMS = KEY_BITS 32 DATA_BITS 20 BUCKETS 512 ISSUE_STAGE 7
+PNR_UTILIZATION ?= 30
 endif
 ifeq ($(PNR_RUN),hash_bank_link)
 export DESIGN_NAME = plm_pnr_hash_bank
@@ -99,8 +100,8 @@ export SYNTH_SLANG_ARGS = --unroll-limit=65536
 # the power grid could not cross a 1 um channel). Their clock port sits in the
 # middle of the bottom edge, which shortens the clock tree. The walker's core is
 # sized for 50% utilization to shorten it further. At 50% the macros of
-# update_root and hash_bank_v4 no longer fit with the halo, so the other runs
-# keep 40%.
+# update_root and hash_bank_v4 no longer fit with the halo, and at 40% those
+# of hash_bank_v4 still do not, so that run takes 30%.
 PNR_MACRO_RUNS = update_root segment hash_bank_v4 trie_walker trie_part2 hash_bank_v6 \
   hash_bank_link update_expand allocator
 ifneq ($(filter $(PNR_RUN),$(PNR_MACRO_RUNS)),)
