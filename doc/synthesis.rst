@@ -847,13 +847,13 @@ without slack figures stopped where the table says.
      - +41.5
      - 31,056
    * - ``update_root``
-     - 2 um halo, no hold margin
-     - routed with no violation, hold missed at BC
-     - +1,087.4
-     - +57.4
-     - +1,392.0
-     - -12.9
-     - 4,590
+     - current
+     - pass
+     - +1,125.8
+     - +82.5
+     - +1,381.1
+     - +15.8
+     - 4,878
    * - ``trie_walker``
      - current
      - stopped in clock tree synthesis, hold repair at its buffer limit
@@ -898,7 +898,8 @@ without slack figures stopped where the table says.
      -
    * - ``update_expand``
      - 2 um halo
-     - stopped by the power grid (a 1 um channel between macros)
+     - stopped by the power grid (a 1 um channel between macros); the
+       floorplan passes with the 5 um halo
      -
      -
      -
@@ -926,6 +927,12 @@ example) then needs some 0.6 ns of hold delay behind the 235 ps minimum
 input delay, and the repair stops at its limit on added buffers. Making the
 clock reach these registers earlier, by a tree that is aware of the macro
 channels or by registers placed nearer the tree's root, has not been done.
+
+Before the hold margin, ``update_root`` routed with no violation but
+missed hold by 12.9 ps at BC, on macro address and data pins whose hold had
+been repaired to 0 on global-route parasitics. With the current settings
+every macro run gets through floorplan and macro placement (checked for all
+nine), which the 5 um halo alone did not give ``hash_bank_v4`` at 40%.
 
 The detailed router took 4 GB (``frontend``) to 8 GB (``update_root``) on
 the small runs, and more on the runs with more macros, which is why no more
