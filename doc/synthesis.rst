@@ -553,7 +553,8 @@ that of the registers, and the hold repair gave up after 5,585 buffers
 (plm_trie_walker). In plm_update_expand the power grid could not cross a 1 um
 channel. The clock port of these runs sits in the middle of the bottom edge
 (syn/pnr/clock_pin.tcl), and the walker's core is sized for 50% utilization.
-Both shorten the clock tree. On the walker's placement, the clock tree alone
+Both shorten the clock tree. The macros of ``hash_bank_v4`` find no legal
+arrangement with the wider halo at 40%, so its core is sized for 30%. On the walker's placement, the clock tree alone
 (no repair) reaches its sinks between 659 and 1,277 ps after the clock port
 at WC with the 5 um halo, and between 412 and 929 ps with the port and the
 smaller core as well.
