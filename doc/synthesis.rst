@@ -864,7 +864,17 @@ without slack figures stopped where the table says.
      -
      -
      -
-   * - ``trie_part2``, ``hash_bank_v4``, ``segment``
+   * - ``hash_bank_v4``
+     - current
+     - clock tree synthesis passed (4,177 hold buffers, worst hold -274 ps
+       before repair, no setup violation); stopped by hand in the first
+       iteration of detailed routing after 35 minutes
+     -
+     -
+     -
+     -
+     -
+   * - ``trie_part2``, ``segment``
      - 2 um halo
      - stopped in clock tree synthesis, hold repair at its buffer limit
      -
