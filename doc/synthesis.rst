@@ -901,7 +901,8 @@ without slack figures stopped where the table says.
    * - ``update_bank_v4``
      - hold margin
      - stopped by memory in detailed routing (7.7 GB, three other runs
-       beside it)
+       beside it); a second run alone was stopped by hand in the second
+       iteration of detailed routing, with 8,177 violations after the first
      -
      -
      -
