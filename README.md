@@ -215,7 +215,7 @@ others were measured as stated.
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. In the unit layouts that pass (among them both probes, with the banks as stand-ins) one copy reaches every reset flop within the cycle. For the update banks and the result RAM it is not known, because their layouts have not finished. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
 - Only the four plm_v4 tests run the tiled plm_ram (row groups, request registers, re-reads in frozen cycles) with the rest of the design, because the plm_core and dual-stack benches build their RAMs as flops. The tiled form of the plm_ds-only RAMs runs only in `unit_ram` and `unit_part2`.
-- `make pnr` fails. Six unit runs pass (`update_root`, `frontend`, `probe_v4`, `csr`, `update_engine`, `probe_v6`); `frontend` and `probe_v4` predate the 40 ps hold margin of the flow settings. Every other run with RAM macros misses. In `trie_walker`, `trie_part2` and `segment` (and in `hash_bank_v4` before its current settings) the hold repair after clock tree synthesis stops at its buffer limit (5,585 buffers in the walker with the 2 um halo, 10,970 with the current settings), because the clock reaches the RAM request registers up to about 0.8 ns after the clock port at WC while an input may change 235 ps after the edge, and with the clock on M6 and M7 the tree still arrives 357 to 825 ps late. Shortening the tree over the macro channels, or fewer input bits at those registers, is not done. With the current settings `hash_bank_v4` gets through clock tree synthesis (4,177 hold buffers) and `update_bank_v4` reached detailed routing, but neither routing was run to the end (synthesis document, Results). `hash_bank_v6`, `allocator` and `update_bank_v4` were stopped by the machine's memory in detailed routing (11.7, 13.8 and 7.7 GB, with other runs beside them). `update_expand` was stopped by the power grid at the 2 um halo and has not been laid out since. `hash_bank_link`, `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) have not been run. The two update bank runs are kept whole because only a narrower key would bring them under 40,000 cells (synthesis document, section Place and route of the units).
+- `make pnr` fails. Six unit runs pass (`update_root`, `frontend`, `probe_v4`, `csr`, `update_engine`, `probe_v6`); `frontend` and `probe_v4` predate the 40 ps hold margin of the flow settings. No other run with RAM macros has passed. In `trie_walker` (with the 2 um halo and with the current settings) and in `trie_part2`, `segment` and `hash_bank_v4` (with the 2 um halo, not run to that step since) the hold repair after clock tree synthesis stops at its buffer limit (5,585 buffers in the walker with the 2 um halo, 10,970 with the current settings), because the clock reaches the RAM request registers up to about 0.8 ns after the clock port at WC while an input may change 235 ps after the edge, and with the clock on M6 and M7 the tree still arrives 357 to 825 ps late. Shortening the tree over the macro channels, or fewer input bits at those registers, is not done. With the current settings `hash_bank_v4` gets through clock tree synthesis (4,177 hold buffers) and `update_bank_v4` reached detailed routing, but neither routing was run to the end (synthesis document, Results). `hash_bank_v6`, `allocator` and `update_bank_v4` were stopped by the machine's memory in detailed routing (11.7, 13.8 and 7.7 GB, with other runs beside them). `update_expand` was stopped by the power grid at the 2 um halo and has not been laid out since. `hash_bank_link`, `update_bank_v6` (57,106 cells) and `update_bank_link` (76,130 at 64 buckets) have not been run. The two update bank runs are kept whole because only a narrower key would bring them under 40,000 cells (synthesis document, section Place and route of the units).
 - No netlist has been simulated up to a lookup, because the gate-level tests of `make netlist` have not completed, so a synthesis fault that shows only after the first cycles of the initialization sweep (65,536 advancing cycles in plm_v4, 131,072 in plm_ds) would go unseen. On the RTL before the reset copies, the plm_v4 netlist started from X in Icarus with every control output known through reset, the first register accesses and a command push, 608 cycles in all. Its Verilator build for the gate-level test did not finish on a loaded machine, and the plm_ds synthesis, at the reduced depths, was stopped after 46 minutes before it reached ABC (verification document, section Netlist checks). The start from X stops inside the sweep, so it does not show known outputs when a command executes or a lookup is answered.
 - Four cover points of the test plan are hit by no top-level test: insert no space of the four IPv6 classes above /16, because the dual-stack testbench is built only at the full plm_ds depths. A reduced-depth build would reach them, but it would add a second build of the dual-stack core testbench to CI, and one such build took about 13 minutes of CPU (19 minutes at two jobs on a loaded machine). They are listed with their reasons in `dv/cover/known_unhit.txt`, and `make coverage` fails if one of them is hit or another point is not (verification document, section Cover points).
 - A few error paths are reached only in unit tests, so a fault there would pass every top-level test: link deletes and modifies of an absent prefix under a length the root entry lists, a failed QL1 allocation and a full link bank under a root entry created by the same command in plm_update_root (`unit_root` reaches them), and the rollback of an edited array or a new PL1 node in plm_update_trie_blocks (coverage document, section Gaps). Verilator 5.052 does not count an `if` or `case` arm whose statement is a `return`, which leaves 22 points of functions that do run reported as missed.
