@@ -32,7 +32,7 @@ counted with every kept submodule (the plm_keep_reg copies) included.
    * - Item
      - Count
    * - cells, macros included
-     - 209,279
+     - 209,522
    * - flops
      - 35,530
    * - fakeram7_2048x39 macros
@@ -83,20 +83,23 @@ and a macro is 2,048 deep.
 Timing of plm_v4 at 425 MHz (2,353 ps), slow corner
 ----------------------------------------------------
 
-The worst setup slack over the whole design is +887 ps, from the walk level
-register ``level_q`` of plm_update_bank to a bank port's write data
-register. The figures in the rest of this paragraph come from the run before
-the RAM read pipeline, where the worst path, +802 ps, ran from the stash
-valid flops of a long bank to the ``stash_used`` output port. The
-worst register-to-register path has +858 ps, from the walk level register of
-plm_update_bank to its path word register. The worst path out of a macro runs
-from the PL2 RAM through its one-hot row select into the allocator's list
-registers and has +1,066 ps, and the worst path from the advance flop has
-+1,225 ps, to ``req_ready``.
+The worst setup slack over the whole design is +826 ps, from a stash valid
+flop ``stash_valid_q`` of a long bank in plm_hash_probe to the output port
+``stash_used``. It arrives at 821 ps and is required at 1,647 ps, after the
+706 ps output delay. The path counts a bank's valid stash entries. Both tops
+take ``stash_used`` into a register of plm_csr, so in the tops this path ends
+at a register with the whole period, not at a port.
 
-The slack per unit below and the paths named after it were measured on an
-older RTL, with two next hops per result word, the first RAM depths and a
-row-number select in plm_ram. They have not been measured again.
+The worst register-to-register path has +905 ps, from the walk level register
+``level_q`` of plm_update_bank to its path index register. Of the 400 worst
+endpoints, 10 are ``stash_used`` bits and the other 390, from +905 to +936 ps,
+all start at ``level_q``. They end in the walk's own registers (path word,
+path index, level, random state, entry counts) and in the bank port address,
+write data and request registers. The worst path out of a macro has +1,165 ps,
+from the stored-length RAM of plm_update_expand back to its own address, and
+the worst path from the advance flop has +1,308 ps, to ``req_ready``.
+
+The worst path ending in each unit is as follows.
 
 .. list-table::
    :header-rows: 1
@@ -104,35 +107,35 @@ row-number select in plm_ram. They have not been measured again.
    * - Paths ending in
      - Slack (ps)
    * - plm_update_bank
-     - 928
-   * - plm_update_engine
-     - 1,037
-   * - plm_trie_walker
-     - 1,077
-   * - plm_allocator
-     - 1,101
-   * - plm_update_expand
-     - 1,106
-   * - plm_resolver
-     - 1,289
-   * - plm_frontend
-     - 1,367
-   * - plm_hash_probe
-     - 1,411
+     - 905
    * - plm_segment
-     - 1,620
+     - 1,022
+   * - plm_trie_walker
+     - 1,058
+   * - plm_update_engine
+     - 1,066
+   * - plm_allocator
+     - 1,098
+   * - plm_update_expand
+     - 1,165
+   * - plm_resolver
+     - 1,220
+   * - plm_hash_probe
+     - 1,287
+   * - plm_frontend
+     - 1,355
 
-We expected the following paths to be the hard ones, and none of them needed
-a change. Every path of the trie walker, which holds the popcount and child
-pointer add, has at least 1,077 ps of slack. The bucket and stash compares
-fit within the bank stage, where every path has at least 1,411 ps. The worst
-path out of a macro, through the tile select, has 1,112 ps. The worst path
-from the advance flop through its buffer tree has 1,265 ps. The RAM address
-and chip enable fanout to up to 448 macros is buffered and met, and every
-resolver path, the longest-candidate select included, has at least 1,289 ps.
-The update engine's control has at least 1,037 ps. The margin left for wires
-after placement is not known from these figures, so the real check is ``make
-pnr`` (below).
+We expected the following paths to be the hard ones, and none of them needed a
+change. Every path into the trie walker, which holds the popcount and child
+pointer add, has at least 1,058 ps of slack. The worst of them ends at the
+enable of a result RAM group's request register. Every path into
+plm_hash_probe, which holds the bucket and stash compares, has at least 1,287
+ps. The worst path into plm_segment ends at a root RAM chip enable and has
+1,022 ps, so the RAM address and chip enable fanout behind the group request
+registers is buffered and met. Every resolver path, the longest-candidate
+select included, has at least 1,220 ps, and every path into the update engine
+at least 1,066 ps. The margin left for wires after placement is not known from
+these figures, so the real check is ``make pnr`` (below).
 
 plm_ds
 ------

@@ -197,8 +197,8 @@ others were measured as stated.
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests give 131,075 advancing cycles | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.7% branches (809 of 820) over the 47 top-level tests (28 plm_core, 4 plm_v4, 12 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
-| Synthesis, full-size plm_core | | plm_v4: 209,279 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +887 ps, plm_ds +744 ps, both from the walk level register of plm_update_bank (its IPv6 group in plm_ds), each on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
+| Synthesis, full-size plm_core | | plm_v4: 209,522 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +826 ps on the current RTL, from the stash valid flops of a long bank to the `stash_used` port, which both tops take into a register. Its worst register-to-register path, +905 ps, starts at the walk level register of plm_update_bank. plm_ds +744 ps, from the walk level register of the IPv6 group of plm_update_bank, on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached. Six of the 17 runs pass: `update_root`, `frontend`, `probe_v4`, `csr`, `update_engine` and `probe_v6`, with the worst setup slack +50 ps at WC (`update_engine`) and the worst hold slack +15.8 ps at BC (`update_root`). `frontend` and `probe_v4` passed before the 40 ps hold margin was set and have not been run again. No other run with RAM macros passes: the clock tree reaches its registers up to about 0.8 ns after the clock port at WC, the input paths then need more hold buffers than the repair may add, and the detailed router took 8 to 14 GB for the macro runs that got that far. Three runs have not been laid out at all (synthesis document, Place and route of the units, Results) | `make pnr` |
 | plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached, and not run to the end since the clock and request changes. On the last placement, clock tree synthesis alone with the current clock settings gave a clock arrival of 1.07 to 1.59 ns at WC, and -957 ps setup and -931 ps hold at WC before any repair. Before the request change the register-to-register setup slack was -722 ps at WC with an ideal clock (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
