@@ -140,11 +140,9 @@ these figures, so the real check is ``make pnr`` (below).
 plm_ds
 ------
 
-The plm_ds figures come from ``make synth VARIANT=ds`` on the RTL with the
-RAM read pipeline and the plm_ds depths set from the full-size load, before
-every unit took its own reset copy. The worst setup slack at the slow corner
-is +744 ps, with no failing path. The run takes about two hours, most of it
-in ABC (see Run time below).
+The plm_ds figures come from ``make synth VARIANT=ds`` on the current RTL. The
+worst setup slack at the slow corner is +740 ps, with no failing path. The
+run takes about 50 minutes, most of it in ABC (see Run time below).
 
 Size of plm_ds
 ~~~~~~~~~~~~~~
@@ -158,9 +156,9 @@ copies) included.
    * - Item
      - plm_ds
    * - cells, macros included
-     - 791,526
+     - 786,518
    * - flops
-     - 127,211
+     - 127,065
    * - fakeram7_2048x39 macros
      - 1,762
    * - area of cells and macros
@@ -219,22 +217,19 @@ The IPv6 and link bank sub-tables use an eighth of their macros' depth.
 Timing of plm_ds at 425 MHz (2,353 ps), slow corner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The worst path, at +744 ps, starts at the walk level register ``level_q`` of
-the IPv6 group of plm_update_bank and ends at a bank port address register,
-as in the earlier run below. In that run, before the RAM read pipeline and
-the depths from the load, the 400 worst endpoints, from +663 to +722 ps,
-were all in the IPv6 group of plm_update_bank and all started at
-``level_q``. They end
-in the bank port registers, the walk's path registers and the port requests.
-``level_q`` selects the walk's bucket word, and the path then runs through XOR
-gates and wide AND and OR gates, which fits the hash of the victim's key to
-its next bucket index and the compare with the indices already on the walk.
-Most of the first 700 ps of the worst path is the buffer tree of ``level_q``
-and the word select, which fan out over the 340-bit bucket words. The IPv4
-group has its worst path on the same register in plm_v4. The worst path out
-of a macro has +967 ps, from the stored-length RAM of plm_update_expand back
-to its own address, and the worst path from the advance flop has +1,083 ps,
-to ``req_ready``.
+The worst path, at +740 ps, starts at the walk level register ``level_q`` of
+the IPv6 group of plm_update_bank and ends at a bank port write data register.
+Of the 400 worst endpoints, from +740 to +813 ps, one is a ``stash_used`` bit
+(+794 ps, from the stash valid flops of a link bank). The other 399 all start
+at ``level_q`` and end at bank port write data registers, 90 of them in the
+IPv6 group and 309 in the link group. ``level_q`` selects the walk's bucket
+word, and most of the worst path is buffering. Up to 560 ps it runs through
+the buffer tree of ``level_q``, and from 835 to 1,225 ps through the tree of
+the decoded select, because both fan out over the 340-bit bucket words. The
+IPv4 group has its worst path on the same register in plm_v4. The worst path
+out of a macro has +1,040 ps, from the stored-length RAM of plm_update_expand
+back to its own address, and the worst path from the advance flop has +1,258
+ps, to ``req_ready``.
 
 .. list-table::
    :header-rows: 1
@@ -242,47 +237,51 @@ to ``req_ready``.
    * - Paths ending in
      - Slack (ps)
    * - plm_update_bank, IPv6 group
-     - 663
+     - 740
    * - plm_update_bank, link group
-     - 748
+     - 784
    * - plm_update_bank, IPv4 group
-     - 765
+     - 829
    * - plm_update_bank, root group
-     - 813
-   * - plm_update_expand
-     - 967
-   * - plm_allocator
-     - 981
-   * - plm_update_engine
-     - 989
-   * - plm_trie_part2
-     - 1,115
+     - 861
    * - plm_trie_walker
-     - 1,162
-   * - plm_hash_probe_v6
-     - 1,271
-   * - plm_resolver
-     - 1,286
-   * - plm_hash_probe
-     - 1,314
-   * - plm_update_root
-     - 1,360
-   * - plm_frontend
-     - 1,366
+     - 872
+   * - plm_trie_part2
+     - 873
    * - plm_segment
-     - 1,473
+     - 875
+   * - plm_update_engine
+     - 908
+   * - plm_allocator
+     - 983
+   * - plm_update_expand
+     - 1,040
+   * - plm_hash_probe_v6
+     - 1,119
+   * - plm_resolver
+     - 1,260
+   * - plm_hash_probe
+     - 1,281
+   * - plm_frontend
+     - 1,349
+   * - plm_update_root
+     - 1,490
+
+The worst paths into plm_trie_walker and plm_trie_part2 end at the write data
+of a PL4 and a QL1 node RAM, and the worst path into plm_segment at a root
+RAM chip enable.
 
 As for plm_v4, these figures include no wire delay.
 
 Where the logic is
 ~~~~~~~~~~~~~~~~~~
 
-To see where the logic is, the same RTL was taken through the coarse and
-fine Yosys steps of the flow with the hierarchy kept, up to generic gates and
-flops, and counted per unit before ABC with syn/count_units.py. The plm_v4
-core was counted the same way. No make target repeats these counts for the
-whole core. Counts of generic gates are not cell counts, but they are what
-ABC has to map.
+To see where the logic is, the RTL before the RAM read pipeline and the single
+stash compare was taken through the coarse and fine Yosys steps of the flow
+with the hierarchy kept, up to generic gates and flops, and counted per unit
+before ABC with syn/count_units.py. The plm_v4 core was counted the same way.
+No make target repeats these counts for the whole core. Counts of generic
+gates are not cell counts, but they are what ABC has to map.
 
 .. list-table::
    :header-rows: 1
@@ -370,11 +369,11 @@ and the root hash), each a plm_hash_bank with a 16-entry stash in flops.
    * - bank indices, keys, candidates and the rest of the pipeline
      - 12,187
 
-These counts were taken before the RAM read pipeline. Since then a bank
-uses the buckets straight from the output registers of its RAM, so the
-``bucket_q`` and ``hold_q`` rows are gone. By the hierarchy-kept count of the
-next section the flops of the IPv6 banks, the link banks and the root hash
-fell from 68,232 to 53,954 (``make synth-count-banks``).
+With the RAM read pipeline a bank uses the buckets straight from the output
+registers of its RAM, so the ``bucket_q`` and ``hold_q`` rows are gone. By the
+hierarchy-kept count of the next section the flops of the IPv6 banks, the link
+banks and the root hash fell from 68,232 to 53,954 (``make
+synth-count-banks``).
 
 In the RTL these counts were taken on, every stash entry was compared against
 the full key twice, once for the lookup in the compare stage and once for the
@@ -390,35 +389,39 @@ Run time
 ~~~~~~~~
 
 No Yosys pass stalls. The time goes to ABC, which maps the whole flat netlist
-in one call. The plm_ds column comes from ``make synth VARIANT=ds``, and the
-probe alone was run through the same flow steps by hand. The times are
-wall-clock and depend on the machine, so they are only a guide.
+in one call. The figures below come from ``make synth`` and ``make synth
+VARIANT=ds`` on the current RTL. The times are wall-clock and depend on the
+machine, so they are only a guide.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - plm_v4
      - plm_ds
-     - IPv6 probe alone, flat
-     - IPv6 probe alone, hierarchy kept
    * - frontend (slang) and canonical netlist
-     - 1.4 min
      - under 1 min
-     - under 1 min
+     - 0.9 min
    * - Yosys passes before ABC
-     - 26 min
-     - 2.3 min
-     - 3 min
+     - 2.8 min
+     - 12.5 min
    * - ABC
-     - 80 min
-     - 32 min
-     - 19 min
+     - 7.1 min
+     - 31 min
    * - synthesis step (1_2_yosys), total
-     - 108 min
-     - 35 min
-     - 22 min
+     - 9.9 min
+     - 44 min
+   * - whole make target, timing included
+     - 12 min
+     - 52 min
 
-Before ABC no single pass takes longer than 70 s. The time is spread over
+The rest of this section was measured on the RTL before the RAM read pipeline
+and the single stash compare. There the synthesis step of plm_ds took 108
+minutes, 80 of them in ABC, for 875,890 cells. The IPv6 probe alone, run
+through the same flow steps by hand, took 35 minutes flat (32 in ABC) and 22
+minutes with the hierarchy kept (19 in ABC).
+
+Before ABC no single pass took longer than 70 s. The time is spread over
 several hundred passes, most of them repeated ``opt`` passes over the whole
 flat netlist.
 
@@ -452,22 +455,22 @@ step, outside any make target.
      - 1,837
 
 ``&dch`` and ``&synch2`` compute structural choices by SAT sweeping over the
-whole network and take 81% of the time. The ABC time grows faster than the
-netlist. plm_v4, with 184K gates before ABC, takes 11 to 14 minutes in ABC,
-and the probe alone, with 248K gates, takes 32 minutes.
+whole network and took 81% of the time. The ABC time grew faster than the
+netlist. plm_v4, with 184K gates before ABC, took 11 to 14 minutes in ABC,
+and the probe alone, with 248K gates, took 32 minutes.
 
 Two changes would make the run shorter, and neither has been made.
 
 - In the flow, ``SYNTH_HIERARCHICAL = 1`` lets ABC map every module above
-  1,000 NAND2 equivalents on its own. The figures below come from runs of
-  the plm_ds configuration with that setting added by hand. The probe alone then takes 19 instead
-  of 32 minutes in ABC, with 392,984 instead of 390,469 cells. The whole of
-  plm_ds takes 54 instead of 108 minutes for the synthesis step (35 minutes
-  in ABC), with 910,895 instead of 875,890 cells, the same area within 0.1%,
-  and +640 instead of +663 ps of worst slack from the same ``level_q``
-  register. The plm_v4 figures are taken flat, and the netlist names change,
-  so the timing script would need hierarchical names for its per-unit
-  reports.
+  1,000 NAND2 equivalents on its own. The figures below come from runs of the
+  plm_ds configuration with that setting added by hand. The probe alone then
+  took 19 instead of 32 minutes in ABC, with 392,984 instead of 390,469 cells.
+  The whole of plm_ds took 54 instead of 108 minutes for the synthesis step
+  (35 minutes in ABC), with 910,895 instead of 875,890 cells, the same area
+  within 0.1%, and +640 instead of +663 ps of worst slack from the same
+  ``level_q`` register. The plm_v4 figures are taken flat, and the netlist
+  names change, so the timing script would need hierarchical names for its
+  per-unit reports.
 - In the RTL, fewer stash entries in the IPv6, link and root banks. The
   stash depth is ``STASH_DEPTH`` in plm_pkg (16, one value for every group).
   It is a capacity decision, so it is not changed for synthesis run time.

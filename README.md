@@ -130,7 +130,7 @@ Test command: `make -k -j$(nproc) -Otarget lint elab test formal mutants coverag
 | `make test-ds-load` | full-size dual-stack load of 524,288 IPv4 and 131,072 IPv6 routes on its own build at -O2 (about 3 hours of one core) |
 | `make model` | the three Murphi models with rumur from Debian's package (about 20 minutes on 3 threads of a loaded machine) |
 | `make coverage` | line and branch coverage of rtl/*.sv, merged from the runs of every top-level test of `make test`; fails below 90% lines or branches |
-| `make synth` | full-size synthesis of plm_v4 in the OpenROAD flow and slow-corner timing (about 15 minutes); `make synth VARIANT=ds` (or `make synth-ds`) the same for plm_ds (about 2 hours on a loaded machine) |
+| `make synth` | full-size synthesis of plm_v4 in the OpenROAD flow and slow-corner timing (about 12 minutes); `make synth VARIANT=ds` (or `make synth-ds`) the same for plm_ds (about 50 minutes) |
 | `make synth-count-banks` | generic gates and flops of every plm_ds bank alone in Yosys, before ABC (doc/synthesis.rst) |
 | `make pnr` | place and route of the units in the OpenROAD flow, one run at a time, through detailed routing. It fails on an unrouted net, a router violation or a negative setup or hold slack at the WC or BC corner. `make pnr-<run>` does one run |
 | `make pnr-ram` | place and route of the largest RAM (the result RAM tiling with its select and consumer register) alone in the OpenROAD flow |
@@ -197,8 +197,8 @@ others were measured as stated.
 | Initialization sweep | | 65,539 advancing cycles (plm_v4, reset), first `req_ready` 65,539 cycles after reset in v4_reset and 131,075 in ds_reset with `resp_ready` high. The dual-stack core tests give 131,075 advancing cycles | `make test` (reset, v4_reset, ds_reset, every dual-stack core test) |
 | RTL line and branch coverage | 90% | 95.3% lines (624 of 655), 98.7% branches (809 of 820) over the 47 top-level tests (28 plm_core, 4 plm_v4, 12 dual-stack core, 3 plm_ds top) | `make coverage` |
 | Cover points of the test plan | every point hit | 81 of 85 hit. The other 4, insert no space of the four IPv6 classes above /16, are listed with their reasons in `dv/cover/known_unhit.txt` (known issues) | `make coverage` |
-| Synthesis, full-size plm_core | | plm_v4: 209,522 cells including 788 macros (result RAM 282), 35,530 flops, on the current RTL. plm_ds: 791,526 cells including 1,762 macros (result RAM 378), 127,211 flops, on the RTL with the read pipeline and the depths from the load, before the unit reset copies | `make synth`, `make synth VARIANT=ds` |
-| Setup slack at 425 MHz, slow corner, before placement | at least 0 | plm_v4 +826 ps on the current RTL, from the stash valid flops of a long bank to the `stash_used` port, which both tops take into a register. Its worst register-to-register path, +905 ps, starts at the walk level register of plm_update_bank. plm_ds +744 ps, from the walk level register of the IPv6 group of plm_update_bank, on the same RTL as its size | `make synth`, `make synth VARIANT=ds` |
+| Synthesis, full-size plm_core | | Both on the current RTL. plm_v4: 209,522 cells including 788 macros (result RAM 282), 35,530 flops. plm_ds: 786,518 cells including 1,762 macros (result RAM 378), 127,065 flops | `make synth`, `make synth VARIANT=ds` |
+| Setup slack at 425 MHz, slow corner, before placement | at least 0 | Both on the current RTL. plm_v4 +826 ps, from the stash valid flops of a long bank to the `stash_used` port, which both tops take into a register. Its worst register-to-register path, +905 ps, starts at the walk level register of plm_update_bank. plm_ds +740 ps, from the walk level register of the IPv6 group of plm_update_bank | `make synth`, `make synth VARIANT=ds` |
 | Units after placement and routing, both corners | at least 0 setup and hold, every net routed, no router violation | not reached. Six of the 17 runs pass: `update_root`, `frontend`, `probe_v4`, `csr`, `update_engine` and `probe_v6`, with the worst setup slack +50 ps at WC (`update_engine`) and the worst hold slack +15.8 ps at BC (`update_root`). `frontend` and `probe_v4` passed before the 40 ps hold margin was set and have not been run again. No other run with RAM macros passes: the clock tree reaches its registers up to about 0.8 ns after the clock port at WC, the input paths then need more hold buffers than the repair may add, and the detailed router took 8 to 14 GB for the macro runs that got that far. Three runs have not been laid out at all (synthesis document, Place and route of the units, Results) | `make pnr` |
 | plm_ds result RAM alone (378 macros, latency 3) after placement and routing, both corners | at least 0 setup and hold, every net routed | not reached, and not run to the end since the clock and request changes. On the last placement, clock tree synthesis alone with the current clock settings gave a clock arrival of 1.07 to 1.59 ns at WC, and -957 ps setup and -931 ps hold at WC before any repair. Before the request change the register-to-register setup slack was -722 ps at WC with an ideal clock (synthesis document, Place and route of the result RAM) | `make pnr-ram` |
 | Response order and latency proof | proved | plm_v4 and plm_ds: k-induction, depth 4 | `make formal` |
@@ -210,7 +210,6 @@ others were measured as stated.
 
 - The plm_ds RAM depths are set from a full-size load that ran on larger planning depths. The rerun of that load at the final depths and the current hash rows was stopped after 524,288 of its 681,574 commands (every IPv4 route, no IPv6 route yet), with no error reported up to then, so that the final depths hold the full table rests on the allocator taking fresh memory only when no free block is left, which makes its high water independent of the depth (verification document, section plm_ds RAM depths). The load takes about 3 hours of one core.
 - plm_v4 holds 512K routes only if the table clusters at least as tightly as the generator's 4 /20 blocks per /16 region, an assumption of ours that no published figure we found confirms (verification document, section Route clustering). A table whose long routes spread over 8 blocks per region runs out of PL2 at route 233,114.
-- The plm_ds synthesis takes about 2 hours, 80 minutes of it in ABC, mostly because the IPv6 probe with 21 banks of a 16-entry stash each holds more logic than all of plm_v4 (synthesis document, section Where the logic is). Its figures predate the reset copy of every unit.
 - The block has not been shown to run at 425 MHz once laid out, and the largest RAM has not been laid out to the end. `make pnr-ram` (plm_ds result RAM, 378 macros) now routes its clock on M6 and M7 with estimates from those layers, which brings the clock arrival from about 2.6 ns to 1.07 to 1.59 ns at WC after clock tree synthesis alone, still with 0.5 ns of skew and about 1 ns of hold delay to add on each input. The request register of a row group now loads its word at every advance, so only its enable bit takes the group decode; before that change the path from the issue registers to a group about 2 mm away missed setup by 722 ps at WC with an ideal clock, half of it in the decoded load enable. No run has been made since these changes, and placement put some group registers up to 600 um from their groups. If the request still misses, a second register level costs a cycle, which plm_ds has room for (32 of 36) and plm_v4 has not (20 of 20). The plm_v4 result RAM (282 macros) and the PL2 RAM have not been laid out (synthesis document, Place and route of the result RAM).
 - Every unit, and the register block, now takes its synchronous reset from its own register of `rst_n`, so the port drives only those registers and a gate on each handshake output. In the unit layouts that pass (among them both probes, with the banks as stand-ins) one copy reaches every reset flop within the cycle. For the update banks and the result RAM it is not known, because their layouts have not finished. The block now acts on reset one cycle after the port and needs `rst_n` low for at least two cycles (interface document, section Clock and reset). The copy checker binds to plm_core, so the register block's copy in the tops is in no assertion.
 - The copies of the advance, the slot phase and the RAM requests survive synthesis only because plm_keep_reg keeps its hierarchy. A small Yosys run of the front end with three unit copies keeps every copy, but no make target counts them in a full synthesis, so a flow that flattens all hierarchy would silently merge them.
