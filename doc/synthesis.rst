@@ -402,7 +402,7 @@ machine, so they are only a guide.
    * - frontend (slang) and canonical netlist
      - under 1 min
      - 0.9 min
-   * - Yosys passes before ABC
+   * - Yosys passes other than ABC
      - 2.8 min
      - 12.5 min
    * - ABC
