@@ -141,8 +141,8 @@ plm_ds
 ------
 
 The plm_ds figures come from ``make synth VARIANT=ds`` on the current RTL. The
-worst setup slack at the slow corner is +740 ps, with no failing path. The
-run takes about 50 minutes, most of it in ABC (see Run time below).
+worst setup slack at the slow corner is +740 ps, with no failing path. Most of
+the run time is in ABC (see Run time below).
 
 Size of plm_ds
 ~~~~~~~~~~~~~~
@@ -226,10 +226,10 @@ IPv6 group and 309 in the link group. ``level_q`` selects the walk's bucket
 word, and most of the worst path is buffering. Up to 560 ps it runs through
 the buffer tree of ``level_q``, and from 835 to 1,225 ps through the tree of
 the decoded select, because both fan out over the 340-bit bucket words. The
-IPv4 group has its worst path on the same register in plm_v4. The worst path
-out of a macro has +1,040 ps, from the stored-length RAM of plm_update_expand
-back to its own address, and the worst path from the advance flop has +1,258
-ps, to ``req_ready``.
+worst path into the IPv4 group ends at its path index register, as in plm_v4.
+The worst path out of a macro has +1,040 ps, from the stored-length RAM of
+plm_update_expand back to its own address, and the worst path from the advance
+flop has +1,258 ps, to ``req_ready``.
 
 .. list-table::
    :header-rows: 1
